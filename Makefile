@@ -1,0 +1,92 @@
+# Lhotse-ISAC build, lint and test
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SEED ?= 1
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+# Shipped builds: name and parameter overrides. The default build and the one
+# without map export need the CFAR detector, which is not in the tree yet.
+BUILDS := cfar0
+BUILD_cfar0 := -GCFAR_EN=0 -GMAP_EXPORT_EN=1
+SLANG_cfar0 := -G CFAR_EN=0 -G MAP_EXPORT_EN=1
+
+VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
+  --x-initial unique --x-assign unique -Irtl -Idv/models
+VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
+
+# Each test directory adds its tests here
+TESTS :=
+include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk)
+
+.PHONY: all lint elab test clean $(addprefix run-,$(TESTS))
+
+all: lint elab test
+
+lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILDS)))
+
+$(BUILD)/lint/%.ok: rtl/*.sv rtl/*.f rtl/lint_waivers.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f rtl/lh_isac.f --top-module lh_isac $(BUILD_$*)
+	$(SLANG) -q -f rtl/lh_isac.f --top lh_isac $(SLANG_$*)
+	@touch $@
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "tcl syn/elab.tcl {$$(echo $(BUILD_$$b) | sed 's/-G//g')}" || exit 1; \
+	done
+
+# Simulation: one binary per testbench top, one run per test. A test.mk sets
+# <top>_SRC for each top and <test>_TOP, <test>_ARGS (and optionally
+# <test>_SEED, <test>_TIMEOUT, and <test>_POST, a command run from the
+# repository root after a clean simulation that must also exit 0).
+SIM_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/*/*.sv dv/*/*/*.sv dv/*/*/*.svh)
+TOPS := $(sort $(foreach t,$(TESTS),$($(t)_TOP)))
+
+define BUILD_template
+$(BUILD)/sim/$(1)/V$(1): $$(SIM_DEPS)
+	@mkdir -p $$(dir $$@)
+	@echo "build $(1)"
+	@$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $$($(1)_SRC) --top-module $(1) \
+	  -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1 || (tail -40 $$(dir $$@)build.log; exit 1)
+endef
+$(foreach top,$(TOPS),$(eval $(call BUILD_template,$(top))))
+
+define RUN_template
+run-$(1): $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP)
+	@mkdir -p $(BUILD)/results
+	@timeout $$(or $$($(1)_TIMEOUT),900) $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP) \
+	  +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),$(SEED)) +outdir=$(BUILD)/results $$($(1)_ARGS) \
+	  > $(BUILD)/results/$(1).log 2>&1; echo $$$$? > $(BUILD)/results/$(1).rc
+	@if [ -n "$$($(1)_POST)" ] && [ "$$$$(cat $(BUILD)/results/$(1).rc)" = 0 ]; then \
+	  $$($(1)_POST) >> $(BUILD)/results/$(1).log 2>&1; echo $$$$? > $(BUILD)/results/$(1).rc; fi
+	@if [ "$$$$(cat $(BUILD)/results/$(1).rc)" = 0 ] && grep -q '^TEST PASSED' $(BUILD)/results/$(1).log \
+	    && ! grep -q -E '%Error|%Fatal|Assertion failed' $(BUILD)/results/$(1).log; then \
+	  echo "PASS $(1)"; echo pass > $(BUILD)/results/$(1).status; \
+	else \
+	  echo "FAIL $(1) (log $(BUILD)/results/$(1).log)"; tail -20 $(BUILD)/results/$(1).log; \
+	  echo fail > $(BUILD)/results/$(1).status; \
+	fi
+endef
+$(foreach t,$(TESTS),$(eval $(call RUN_template,$(t))))
+
+test:
+	@rm -rf $(BUILD)/results
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run-,$(TESTS)) || true
+	@pass=0; fail=0; known=0; for t in $(TESTS); do \
+	  st=$$(cat $(BUILD)/results/$$t.status 2>/dev/null); \
+	  if [ "$$st" = pass ]; then pass=$$((pass+1)); \
+	  elif [ -n "$$(grep -s "^$$t " dv/known_fails.txt)" ]; then known=$$((known+1)); echo "known failure: $$t"; \
+	  else fail=$$((fail+1)); echo "failed: $$t"; fi; done; \
+	echo "$$known known failures listed in doc/known_issues.rst"; \
+	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+
+clean:
+	rm -rf $(BUILD)

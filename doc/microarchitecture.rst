@@ -1,0 +1,172 @@
+Microarchitecture
+=================
+
+This page describes how the units of Lhotse-ISAC talk to each other. The
+ports and registers seen from outside are in the specification
+(interface.rst). Types and widths named here are in ``rtl/lh_pkg.sv`` and the
+wiring is in ``rtl/lh_isac.sv``. Every unit runs on ``i_clk`` and is reset by
+the synchronous active-low ``i_rst_n``. A ``valid``/``ready`` pair follows the
+AXI4-Stream rules: a transfer happens in a cycle where both are high, and
+``valid`` never waits for ``ready``. A signal described as a pulse is high for
+one cycle per event.
+
+Units
+-----
+
+================  ===========================================================
+Unit              Job
+================  ===========================================================
+``lh_ctrl``       APB registers, commit to the frame boundary, three frame
+                  contexts with configuration snapshots, interrupts,
+                  counters, clock-gate enables
+``lh_ingest``     stream join, framer, symbol buffers, block peaks, drops
+``lh_xform``      scheduler, shared FFT/IFFT engine with block floating point
+``lh_refdiv``     reference buffer and pairing, divider, frequency buffer
+``lh_ctdma``      corner-turn write side (range window, staging, tiles,
+                  exponent tables) and read side (alignment, clutter mean)
+``lh_doppler``    slow-time window, Doppler FFT, power, channel sum, float
+``lh_mapx``       map rows and map header
+``lh_cfar``       detector and detection list (built with ``CFAR_EN``)
+``lh_axi_mst``    one AXI4 master shared by the DMA clients
+================  ===========================================================
+
+Frame contexts
+--------------
+
+``lh_ctrl`` offers a free context on ``o_ctx_free`` and ``o_ctx_next``. The
+framer pulses ``o_frame_start`` in the cycle a frame begins. If
+``o_ctx_free`` is high in that cycle the frame owns context ``o_ctx_next``
+from then on, and control stores the snapshot of the configuration that
+applies to that frame start in ``o_ctx_cfg[ctx]``. Otherwise the frame is
+skipped, the framer pulses ``o_frame_skipped`` and counts its symbols with
+``o_sym_skipped`` as they pass. ``o_next_flen`` is the frame length that a
+frame starting in the current cycle would use, including a commit that is
+pending.
+
+A context is released when the last header of its frame has its B response
+(``i_map_hdr_done`` and, with ``CFAR_EN``, ``i_list_hdr_done``). Per-context
+flags (aborted, AXI error, overflow) and the dropped-symbol count are kept
+by control and read by the header writers through ``o_ctx_flags`` and
+``o_ctx_dropped``.
+
+Symbols from the framer to the engine
+-------------------------------------
+
+Each channel has two symbol banks. All four channels are framed together, so
+one bank index covers the four channels of a symbol. When the last useful
+sample of a symbol has been written, the framer offers ``o_sym_info`` with
+``o_sym_valid``. The tag carries the context, the run frame number (frames
+counted from the first frame after ENABLE and a marker, skipped frames
+included), the symbol index, ``last`` for the final symbol of the frame, and
+the normalisation shift of each channel: the left shift that puts the block's
+largest I or Q component at half scale of an 18-bit word (bit 16 set).
+
+A symbol that finds both banks full, or is cut short by an abort, is offered
+with ``token`` set and no bank. After an abort the framer offers one more
+entry with ``abort`` and ``last`` set, which is not a symbol and ends the
+frame for every later unit. Entries are offered in symbol order, and the
+framer keeps what it cannot offer yet, so nothing is lost while
+``i_sym_ready`` is low.
+
+The engine reads a bank through ``i_sb_rd_*``: for read beat ``t`` of channel
+``c`` the four lanes return samples ``t``, ``t+256``, ``t+512`` and ``t+768``
+of the symbol, ``SB_RD_LAT`` cycles after the request. ``i_bank_release``
+frees a bank for the framer once all four channels have been read.
+
+Reference pairing
+-----------------
+
+The scheduler names the symbol it wants next with ``o_need_valid``,
+``o_need_frame`` and ``o_need_sym``. The reference divider answers with
+``o_ref_ready`` when that reference symbol is stored complete, or with
+``o_ref_lost`` when it can no longer arrive (the reference side has moved past
+it, or its packet was discarded). References older than the need are
+discarded by the divider. ``i_ref_take`` is pulsed when the scheduler starts
+the first FFT with that reference. The divider then uses it for the next four
+FFT blocks out of the engine (channels 0 to 3 in order) and frees the slot
+after the fourth. A symbol whose reference is lost passes on as a token.
+
+Reference frames are numbered from the first TUSER after ENABLE rises, in the
+same way as received frames, so frame ``f`` symbol ``k`` of the reference
+pairs with frame ``f`` symbol ``k`` of the receive side.
+
+The shared engine
+-----------------
+
+The engine takes one block of 256 beats of four samples at a time. Within a
+block the beats are contiguous in enabled cycles. Between blocks, cycles
+without input are allowed and flush the pipeline. Input beat ``t`` holds
+samples ``t``, ``t+256``, ``t+512`` and ``t+768`` on lanes 0 to 3. Output beat
+with row ``r`` holds bins ``4r``, ``4r+1``, ``4r+2`` and ``4r+3`` on lanes 0 to
+3. The rows of a block come out in the engine's own order, so consumers
+always write by row. ``o_eng_first`` and ``o_eng_last`` mark the first and
+last beat of a block, and ``o_eng_tag`` carries context, symbol, channel,
+direction, the frame's last-symbol flag and the block exponent. A value
+``v`` on the engine output stands for ``v * 2**exp`` in units of the input
+sample.
+
+FFT blocks go to the divider and IFFT blocks to the corner turn. Both take a
+beat in every cycle ``o_eng_valid`` is high and never push back. Tokens reach
+the corner turn on ``o_tok_valid`` with their symbol tag. Before a token
+passes the scheduler, and after the last symbol of a frame, the engine is
+flushed so that every IFFT block of earlier symbols has left it, which keeps
+tokens and blocks in symbol order at the corner turn.
+
+The scheduler runs FFT channel 0 to 3 and then IFFT channel 0 to 3 for each
+symbol. It starts the FFTs when the symbol is in its bank, its reference is
+ready and the frequency buffer is free, and the IFFTs when the corner turn
+has a free staging group for the symbol. Staging is counted in credits: two
+groups at reset, one taken when the first symbol of a group (``sym % 8 ==
+0``, processed or token) passes, and one returned on each ``o_stage_credit``
+pulse.
+
+Frequency buffer
+----------------
+
+The divider writes each FFT block, divided and windowed, into the frequency
+buffer of its channel and records the block's largest I or Q component.
+``o_fb_full[c]`` rises when channel ``c`` holds a complete block.
+``o_fb_shift[c]`` is the left shift that puts its largest component at half
+scale and ``o_fb_exp[c]`` its exponent before that shift. The scheduler reads
+it through ``i_fb_rd_*`` in engine input order (lanes ``t``, ``t+256``,
+``t+512``, ``t+768``, ``FB_RD_LAT`` cycles after the request) and frees it
+with ``i_fb_release``.
+
+Corner turn and back end
+------------------------
+
+The corner turn keeps the 256 range bins of each IFFT block, stages eight
+symbols per group, writes tiles, and reports every symbol once on
+``o_sym_done`` or ``o_sym_dropped``. When every tile of a frame has its B
+response, it offers a frame record (``lh_be_frame_t``) to the Doppler engine
+and then streams that frame's samples, bin by bin and channel by channel,
+``M`` samples each, aligned to the frame exponent and with the clutter mean
+removed when enabled. A frame that ends with ``headers_only`` set (abort or a
+failed tile write) is offered as a record with no samples.
+
+The Doppler engine passes each frame record on to the map export (and the
+detector) before the frame's cells, and emits the cells of each range bin in
+natural Doppler order. Cells and records go to every writer at once and move
+when all of them are ready.
+
+Master port clients
+-------------------
+
+A write client raises ``o_wr_req_valid`` with address and length only when
+all beats of the burst are ready, and then presents the beats on
+``o_w_valid``/``o_w_data``/``o_w_last`` without gaps. The port grants whole
+bursts and sends the W beats of bursts in the order of their grants. Every
+B response goes back to the client that issued the burst on ``i_b_valid``
+with ``i_b_resp``, and clients always accept it. The read client issues
+requests the same way and receives its beats on ``i_r_valid`` whenever they
+arrive, so it must have room for every beat it has asked for. No request
+crosses a 4 KB boundary.
+
+Clock gates
+-----------
+
+The shared engine and the Doppler engine contain their own ``lh_clock_gate``.
+Each raises ``o_gate_req`` in the cycles in which its gated logic must see a
+clock edge at the end of the cycle, and control returns ``i_gate_en``, which is
+the request or the debug override. Logic on the gated clock is reset while the
+gate is forced open by reset.
