@@ -24,9 +24,12 @@ VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 TESTS :=
 include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk)
 
-.PHONY: all lint elab test clean $(addprefix run-,$(TESTS))
+.PHONY: all ci lint elab test mutants clean $(addprefix run-,$(TESTS))
 
 all: lint elab test
+
+# What CI runs
+ci: lint elab test
 
 lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILDS)))
 
@@ -36,12 +39,15 @@ $(BUILD)/lint/%.ok: rtl/*.sv rtl/*.f rtl/lint_waivers.vlt
 	$(SLANG) -q -f rtl/lh_isac.f --top lh_isac $(SLANG_$*)
 	@touch $@
 
-elab:
-	@mkdir -p $(BUILD)/elab
-	@for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$b.log -p "tcl syn/elab.tcl {$$(echo $(BUILD_$$b) | sed 's/-G//g')}" || exit 1; \
-	done
+# Elaboration: no latch outside the clock gate, no combinational loop, no
+# undriven or multiply driven net
+elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILDS)))
+
+$(BUILD)/elab/%.ok: rtl/*.sv rtl/*.f
+	@mkdir -p $(dir $@)
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -DSYNTHESIS -f rtl/lh_isac.f --top lh_isac $(SLANG_$*); \
+	  proc; select -assert-none t:\$$*latch* a:src=*lh_clock_gate.sv* %d; check -assert"
+	@touch $@
 
 # Simulation: one binary per testbench top, one run per test. A test.mk sets
 # <top>_SRC for each top and <test>_TOP, <test>_ARGS (and optionally
@@ -90,3 +96,10 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutation runs: every row of dv/mutants.tsv against its test
+mutants:
+	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/scripts/run_mutants.sh
+
+print-top-%:
+	@echo $($*_TOP)

@@ -127,7 +127,11 @@ The divider writes each FFT block, divided and windowed, into the frequency
 buffer of its channel and records the block's largest I or Q component.
 ``o_fb_full[c]`` rises when channel ``c`` holds a complete block.
 ``o_fb_shift[c]`` is the left shift that puts its largest component at half
-scale and ``o_fb_exp[c]`` its exponent before that shift. The scheduler reads
+scale and ``o_fb_exp[c]`` its exponent before that shift. ``o_fb_blank[c]``
+is set when the symbol had no unmasked subcarrier, and the scheduler copies it
+into the ``blank`` bit of the IFFT block's tag. The corner turn writes an
+invalid exponent entry for a blank symbol but counts it as done, so it reads
+as zero and stays out of the clutter mean. The scheduler reads
 it through ``i_fb_rd_*`` in engine input order (lanes ``t``, ``t+256``,
 ``t+512``, ``t+768``, ``FB_RD_LAT`` cycles after the request) and frees it
 with ``i_fb_release``.
@@ -170,3 +174,51 @@ Each raises ``o_gate_req`` in the cycles in which its gated logic must see a
 clock edge at the end of the cycle, and control returns ``i_gate_en``, which is
 the request or the debug override. Logic on the gated clock is reset while the
 gate is forced open by reset.
+
+Number formats
+--------------
+
+Every rounding step in the datapath rounds to nearest with ties to even
+(convergent rounding), and saturates only where this page says so. An
+exponent ``e`` attached to a block means that a stored integer ``v`` stands
+for ``v * 2**e``.
+
+==============================  ===============================================
+Boundary                        Format
+==============================  ===============================================
+receive samples                 16-bit I and Q, exponent 0
+engine input                    18-bit I and Q, block shifted left by its
+                                normalisation shift ``s`` so that the largest
+                                component ``p`` satisfies ``2**15 < p << s <=
+                                2**16`` (``s = 0`` for an all-zero block),
+                                exponent ``-s`` plus the block's own exponent
+engine stages                   each radix-2 stage computes ``(a + b) / 2`` and
+                                ``(a - b) / 2`` with rounding, so ten stages add
+                                ten to the exponent; twiddles are 18-bit
+                                signed with 16 fraction bits (1.0 is 65536),
+                                products rounded back to 18 bits
+engine output                   18-bit I and Q, no normalisation by N: the
+                                forward transform is ``sum x[n] e^(-j2pi kn/N)``
+                                and the inverse ``sum X[k] e^(+j2pi kn/N)``
+frequency buffer                18-bit I and Q with ``o_fb_exp``
+corner-turn samples             16-bit I and Q, rounded from 18 bits with
+                                saturation, exponent of the block plus 2
+Doppler input                   18-bit I and Q, all samples of a frame at the
+                                frame exponent (the largest valid exponent of
+                                the frame)
+map cells                       IEEE-754 binary32, round to nearest even
+==============================  ===============================================
+
+The divider multiplies each bin by ``conj(L) * R(|L|**2) * G * W``. ``R`` is
+exactly ``1 / |L|**2`` to the precision of its table for every level pair
+the rule allows. ``G`` is the scale register of the subcarrier's code, an
+unsigned 6.10 number. ``W`` is the coefficient divided by 65536, or exactly
+1.0 when coefficients are disabled. The slow-time window is the window word
+divided by 65536, or exactly 1.0 when disabled.
+
+A map cell is therefore, to the precision of the datapath,
+``sum over c of |sum over m of w(m) (r[c][m](n) - mean) e^(-j2pi md/M)|**2``
+where ``r[c][m](n)`` is the inverse transform above applied to the divided
+bins of symbol ``m`` and channel ``c``, ``n`` is ``RANGE_START`` plus the row
+index, the mean is over the processed symbols of the frame (clutter removal
+on) or zero, and a dropped or blank symbol contributes zero.

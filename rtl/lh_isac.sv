@@ -125,6 +125,7 @@ module lh_isac
   logic [NUM_CH-1:0] fb_full;
   logic [NUM_CH-1:0][SHIFT_W-1:0] fb_shift;
   logic signed [NUM_CH-1:0][EXP_W-1:0] fb_exp;
+  logic [NUM_CH-1:0] fb_blank;
   logic fb_release;
   logic [CH_W-1:0] fb_release_ch;
   logic ref_error;
@@ -353,6 +354,7 @@ module lh_isac
       .i_fb_full        (fb_full),
       .i_fb_shift       (fb_shift),
       .i_fb_exp         (fb_exp),
+      .i_fb_blank       (fb_blank),
       .o_fb_release     (fb_release),
       .o_fb_release_ch  (fb_release_ch),
       .o_eng_valid      (eng_valid),
@@ -399,6 +401,7 @@ module lh_isac
       .o_fb_full       (fb_full),
       .o_fb_shift      (fb_shift),
       .o_fb_exp        (fb_exp),
+      .o_fb_blank      (fb_blank),
       .i_fb_release    (fb_release),
       .i_fb_release_ch (fb_release_ch),
       .i_ctx_cfg       (ctx_cfg),

@@ -157,6 +157,7 @@ package lh_pkg;
     logic [CH_W-1:0] ch;
     logic inverse;
     logic last;
+    logic blank;
     logic signed [EXP_W-1:0] exp;
   } lh_blk_tag_t;
 

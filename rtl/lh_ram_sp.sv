@@ -29,11 +29,16 @@ module lh_ram_sp #(
     localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
     localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int LOW_W = (AW < 8) ? AW : 8;
 
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
     logic [COLS*MACRO_WIDTH-1:0] wdata_padded;
     logic [ROW_W-1:0] row_sel;
     logic [ROW_W-1:0] row_sel_r;
+    logic [7:0] macro_addr;
+
+    // Shallow arrays use the low rows of the macro
+    assign macro_addr   = 8'(i_addr[LOW_W-1:0]);
 
     assign wdata_padded = {{(COLS * MACRO_WIDTH - WIDTH) {1'b0}}, i_wdata};
     if (ROWS > 1) begin : g_row_sel
@@ -52,7 +57,7 @@ module lh_ram_sp #(
             .clk   (i_clk),
             .ce_in (i_ce && (row_sel == ROW_W'(row))),
             .we_in (i_we),
-            .addr_in(i_addr[7:0]),
+            .addr_in(macro_addr),
             .wd_in (wdata_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .rd_out(row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
         );

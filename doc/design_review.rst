@@ -1,0 +1,166 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a concrete
+failing case, and the plan was changed before the RTL was written. A second
+reading of the plan against the requirements added DR15 to DR19. The last
+column names the test or run that shows the fix, as listed by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - The Doppler pipeline advances only on input, so the last bin of a frame
+       waits for the next frame's samples, which cannot be read before that
+       frame is written. The list misses 2.5 ms and strict frame order
+       deadlocks.
+     - high
+     - Flush the Doppler engine with zeros at the frame's size after its last
+       channel, and change the size only after the flush.
+     - not yet covered
+   * - DR2
+     - Level (1, 1) is both a QPSK point and an inner 256-QAM point. With DMRS
+       beside data, dividing by the bare level gives a 19 dB step between
+       subcarriers and ghost peaks every 14 symbols.
+     - high
+     - Each reference subcarrier carries a 4-bit scale code that selects one
+       of 16 scale registers.
+     - not yet covered
+   * - DR3
+     - At M = 128 a bin is 2 KB, so a 256-beat burst from a 4 KB boundary
+       carried two bins and the second landed in the bank still being fed.
+     - high
+     - Bin pairs are interleaved in memory, a pair is 4, 8 or 16 KB, and no
+       read burst spans two pairs.
+     - not yet covered
+   * - DR4
+     - A clipped (32767, 32767) input normalised to full scale becomes
+       (sqrt(2) FS, 0) at the twiddle e^(-j pi/4) and wraps.
+     - high
+     - Normalise the largest component to half scale, one guard bit.
+     - not yet covered
+   * - DR5
+     - With 56 CP entries and M = 512, restarting the table at each frame
+       gives frame 2 a long prefix where the air has a short one, and the
+       error grows by 64 samples at each wrap.
+     - medium
+     - The table index is the symbol count since the marker, across frames,
+       and the table changes only while the framer is idle.
+     - not yet covered
+   * - DR6
+     - Frame A at M = 512 in context 0, then M = 128 with a smaller stride:
+       frame B in context 1 writes into A's bins before A is read.
+     - high
+     - Each context's region is sized for M = 512, and base addresses are
+       written only while no context is live.
+     - not yet covered
+   * - DR7
+     - Symbol 7 is dropped, staging group 0 never completes, symbol 16 waits
+       for its slot forever and the context is never released.
+     - high
+     - A dropped symbol passes as a token, marks its slot empty and writes an
+       invalid exponent entry. A group closes when each symbol is done or
+       dropped, and abort closes the partial group.
+     - not yet covered
+   * - DR8
+     - After an abort the mapper keeps sending, the stale frames fill the
+       buffer, and the next run pairs with them. Every later map is wrong
+       with nothing flagged.
+     - high
+     - Discard references while the run is stopped, empty the store when
+       ENABLE is set, and pair from the first reference frame after it.
+     - not yet covered
+   * - DR9
+     - A tile write fails and memory still holds the same context's frame
+       from three frames ago, which the back end reads as good data.
+     - high
+     - A frame with a failed tile write is finished with headers only and
+       flagged AXI_ERROR.
+     - not yet covered
+   * - DR10
+     - Reset with a write burst half sent and a read in progress. The memory
+       side is not reset, so old beats are taken as the next bursts.
+     - high
+     - The block reset is the AXI interface reset, and STATUS.IDLE lets
+       software quiesce first.
+     - not yet covered
+   * - DR11
+     - Software writes a coefficient bank that no live frame uses but that a
+       pending commit selects, and the next frame starts on a half-written
+       table.
+     - medium
+     - Table accesses are refused with PSLVERR to a bank that a live context
+       uses or the pending configuration selects.
+     - not yet covered
+   * - DR12
+     - Accumulating channels needs a read and a write of one single-port bank
+       every clock, so the Doppler engine runs at half rate (65% load, 3.0 ms
+       latency).
+     - high
+     - Each accumulator word holds the two bins the pipeline emits on
+       consecutive clocks, read on one clock and written on the next.
+     - not yet covered
+   * - DR13
+     - An 18 x 16 multiply, a 35-bit add and rounding in one stage take about
+       3.8 ns against 3.255 ns.
+     - medium
+     - Every complex multiply takes two stages.
+     - not yet run (synthesis)
+   * - DR14
+     - 128-byte tiles at an 8 KB stride open a new DRAM row for almost every
+       write.
+     - medium
+     - Interleaved bin pairs make 256-byte tiles of 16 beats.
+     - not yet covered
+   * - DR15
+     - Symbol 7 is processed, symbols 8 to 16 are dropped. The engine holds
+       symbol 7's last IFFT because it is clocked only when fed, so group 0
+       never closes, tokens 8 to 15 fill group 1 and token 16 waits for group
+       0. Nothing moves until an abort.
+     - high
+     - The scheduler flushes the engine before a token passes and whenever it
+       waits for a staging group while the engine still holds output.
+     - not yet covered
+   * - DR16
+     - The mapper runs ahead and sends frame 0 before the marker, while one
+       rule discards references whenever the framer is idle. Frame 0 then
+       pairs with reference frame 1. At the end of a run a slightly late
+       reference is discarded although its symbol waits for it.
+     - high
+     - References are discarded only while ENABLE is clear, the framer is
+       idle and no framed symbol awaits one. After ENABLE rises they are kept
+       from the first TUSER, even before the marker.
+     - not yet covered
+   * - DR17
+     - A symbol with every subcarrier at zero power is processed, so it enters
+       the clutter mean as zero. A static target then leaves three ghost
+       peaks 9.5 dB below the removed one at M = 128 with every fourth symbol
+       blank.
+     - high
+     - Such a symbol is blank: counted as done, but its exponent entry is
+       invalid, so it reads as zero and stays out of the mean.
+     - not yet covered
+   * - DR18
+     - A frame's map is overwritten by a later frame of the same context about
+       1.85 ms after it completes, and the header written last still shows
+       the old sequence number, so a slow reader gets a mixed map it cannot
+       detect.
+     - high
+     - The header is written invalid before the first row and valid after the
+       last row's response, and software reads header, rows, header.
+     - not yet covered
+   * - DR19
+     - With skewed streams the first beat at or after the marker is a
+       different beat at the port and at the join, which shifts the whole run
+       by one beat (two range bins).
+     - medium
+     - The marker is defined by channel 0's port, and the tag travels with the
+       beat through the skew FIFO.
+     - not yet covered

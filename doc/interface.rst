@@ -1,0 +1,680 @@
+Lhotse-ISAC interface specification
+===================================
+
+Lhotse-ISAC turns the four receive streams of a 28 GHz small cell into one
+range-Doppler power map per sensing frame, using the cell's own downlink as
+the radar waveform. Each received OFDM symbol is demodulated with a 1024-point
+FFT, every subcarrier is divided by the symbol that was sent, and an IFFT over
+the subcarriers gives a range profile. After a corner turn through system
+memory, an FFT over the symbols of the frame gives Doppler. The method is the
+symbol-domain estimation of the reference thesis (Implementation of an
+OFDM-based ISAC System on RF SoC using PYNQ Platform, section 2.2.2).
+
+This page is what a user or a testbench sees of the block: ports, stream
+formats, framing, registers, memory layouts, and what happens when requests
+meet. The internal split into units is described in microarchitecture.rst.
+
+Everything runs on one clock, ``i_clk``, at 307.2 MHz, which is 2.5 clocks per
+sample of a 122.88 MS/s channel. Numerology 3 is assumed throughout: 1024
+subcarriers at 120 kHz, a cyclic prefix of 72 samples, and 136 samples for the
+first symbol of each half-subframe.
+
+Parameters
+----------
+
+=================  =======  ===================================================
+Parameter          Default  Meaning
+=================  =======  ===================================================
+``CFAR_EN``        1        build the CFAR detector and the detection list
+``MAP_EXPORT_EN``  1        build the map export
+=================  =======  ===================================================
+
+At least one of the two must be 1. A build without the map export writes only
+detection lists, and a build without the detector writes only maps.
+
+Ports
+-----
+
+All ports are synchronous to ``i_clk``. Multi-channel stream ports are packed
+arrays indexed by channel.
+
+=====================  =====  =========  =========================================
+Port                   Width  Direction  Description
+=====================  =====  =========  =========================================
+``i_clk``              1      in         clock, 307.2 MHz
+``i_rst_n``            1      in         synchronous reset, active low
+``i_test_en``          1      in         forces every clock gate open (scan)
+``i_rx_tvalid``        4      in         receive stream valid, one per channel
+``i_rx_tdata``         4x64   in         two samples per beat per channel
+``o_rx_tready``        4      out        receive stream ready
+``i_tx_marker``        1      in         transmit-timing marker, one-cycle pulse
+``i_ref_tvalid``       1      in         reference stream valid
+``o_ref_tready``       1      out        reference stream ready
+``i_ref_tdata``        32     in         two reference subcarriers per beat
+``i_ref_tlast``        1      in         last beat of a reference symbol
+``i_ref_tuser``        1      in         first beat of a reference frame
+``o_axi_aw*``                 out/in     write address: ``awvalid``, ``awready``
+                                         (in), ``awid`` (2), ``awaddr`` (40),
+                                         ``awlen`` (8), ``awsize`` (3),
+                                         ``awburst`` (2)
+``o_axi_w*``                  out/in     write data: ``wvalid``, ``wready`` (in),
+                                         ``wdata`` (128), ``wstrb`` (16),
+                                         ``wlast``
+``i_axi_b*``                  in/out     write response: ``bvalid``, ``bready``
+                                         (out), ``bid`` (2), ``bresp`` (2)
+``o_axi_ar*``                 out/in     read address, as for writes
+``i_axi_r*``                  in/out     read data: ``rvalid``, ``rready``
+                                         (out), ``rid`` (2), ``rdata`` (128),
+                                         ``rresp`` (2), ``rlast``
+``i_apb_psel``         1      in         APB4 select
+``i_apb_penable``      1      in         APB4 enable
+``i_apb_pwrite``       1      in         APB4 write
+``i_apb_paddr``        12     in         APB4 byte address
+``i_apb_pwdata``       32     in         APB4 write data
+``i_apb_pstrb``        4      in         APB4 write strobes
+``i_apb_pprot``        3      in         APB4 protection, ignored
+``o_apb_prdata``       32     out        APB4 read data
+``o_apb_pready``       1      out        APB4 ready
+``o_apb_pslverr``      1      out        APB4 error
+``o_irq``              1      out        interrupt, level, active high
+=====================  =====  =========  =========================================
+
+The AXI4 port is a master with 128-bit data and 40-bit addresses. It issues
+only INCR bursts of 16-byte beats (``awsize`` = ``arsize`` = 4) with every
+strobe set, and never a burst that crosses a 4 KB boundary. Each DMA client
+has its own ID:
+
+====  ===============================
+ID    Client
+====  ===============================
+0     corner-turn tile writer
+1     corner-turn tile reader
+2     map export
+3     detection list
+====  ===============================
+
+Responses of different IDs may return in any order. Every burst the block
+issues is completed (all W beats are sent, every B and R is accepted), even
+after an error response.
+
+Receive streams
+---------------
+
+Each channel is an AXI4-Stream of 64 bits carrying two complex samples per
+beat. Bits [31:0] hold the earlier sample and bits [63:32] the later one. In
+each sample, I is in the low 16 bits and Q in the high 16 bits, both two's
+complement. At the full rate a channel carries 61.44 M beats per second, one
+beat every 5 clocks on average.
+
+The digital front end cannot be held, so the block accepts every beat while it
+is out of reset. ``o_rx_tready`` of a channel drops only when that channel has
+run ahead of the slowest channel by more than the skew FIFO holds (8 beats).
+Beats that arrive outside a frame are accepted and dropped. The four channels
+are joined beat by beat: beat ``n`` of every channel belongs to the same
+sampling instant.
+
+Framing
+-------
+
+The framer is idle after reset. It leaves idle when ``CTRL.ENABLE`` is set and
+a marker pulse arrives on ``i_tx_marker``. The marker position is defined by
+channel 0: the first beat accepted on channel 0 in or after the marker cycle is
+the marker beat, and the first sample of the first frame is sample
+``MARKER_OFFSET`` counted from the first sample of the marker beat (offset 0 is
+the marker beat's earlier sample). The offset has sample resolution, so a
+symbol boundary can fall in the middle of a beat. Markers that arrive while the
+framer runs are ignored.
+
+From the first sample on, symbols follow each other with no gap. Symbol ``s``
+(counted from 0 at the marker, across frame boundaries) has a cyclic prefix
+of ``CP_TABLE[s mod CP_COUNT]`` samples, which is discarded, followed by 1024
+useful samples. With the reset table, symbols 0, 56, 112, ... have a 136-sample
+prefix and every other symbol 72 samples, so a symbol lasts 1160 or 1096
+samples (2900 or 2740 clocks). The table index runs on across frames because no
+frame length is a multiple of 56.
+
+Frames of ``M`` symbols (128, 256 or 512, from ``FRAME_CFG.FLEN``) follow each
+other with no gap while ``ENABLE`` stays set. A frame starts with the first
+sample of its first symbol's prefix. When ``ENABLE`` is clear at a frame
+boundary the framer returns to idle after the last sample of the frame, and
+waits for ``ENABLE`` and a marker again. ``MARKER_OFFSET``, ``CP_COUNT`` and the
+CP table are taken when the framer leaves idle and cannot be written while it
+runs.
+
+Frame contexts
+~~~~~~~~~~~~~~
+
+The block keeps three frame contexts. At each frame start the frame takes a
+free context together with a snapshot of the committed configuration, and
+every later step of that frame uses its snapshot, even while the next frame
+runs under new settings. The context is released when the frame's last header
+has been acknowledged by memory: the map header, and with ``CFAR_EN`` also the
+list header. If no context is free at a frame start, the whole frame is
+skipped: its symbols are counted in ``SYM_FRAMED`` and ``SYM_DROPPED`` as they
+pass, ``FRAMES_SKIPPED`` counts the frame, and nothing of it is written.
+
+Every frame start, skipped or not, takes the next frame sequence number (0
+after reset, then 1, 2, ...). Software sees a skipped frame as a gap in the
+sequence numbers of the headers. ``FRAME_SEQ`` reads the number of the last
+frame started.
+
+Symbols and drops
+~~~~~~~~~~~~~~~~~
+
+A symbol of a frame with a context is framed when its first useful sample is
+accepted, and ``SYM_FRAMED`` counts it then. Each framed symbol ends in exactly
+one of two ways:
+
+* processed: its four channels are transformed, divided and written to the
+  corner-turn region, and ``SYM_DONE`` counts it;
+* dropped: ``SYM_DROPPED`` counts it, its samples are treated as zero in the
+  map, and the frame header counts it.
+
+A symbol is dropped when both symbol buffers of the block are full at its first
+useful sample (the engine is behind), when its reference symbol can no longer
+arrive, or when an abort cuts it off before its transforms start. When the block
+is idle, ``SYM_FRAMED = SYM_DONE + SYM_DROPPED``.
+
+A processed symbol whose reference has no unmasked subcarrier (every
+subcarrier zero power, masked or in error) is blank. It is counted as done but
+treated like a dropped symbol in the map: it contributes zero and is left out
+of the clutter mean, because a symbol without transmitted power carries no
+information about the scene.
+
+Reference stream
+----------------
+
+The modulation mapper sends the transmitted symbols as amplitude levels, one
+stream for all channels. Each beat holds two subcarriers in FFT bin order:
+bin ``2b`` in bits [15:0] and bin ``2b + 1`` in bits [31:16]. A symbol is 512
+beats, with ``TLAST`` on the 512th. ``TUSER`` is set on the first beat of the
+first symbol of a frame.
+
+=======  =====  ==============================================================
+Bits     Field  Meaning
+=======  =====  ==============================================================
+[5:0]    I      signed I level
+[11:6]   Q      signed Q level
+[15:12]  code   scale code, selects ``SCALE[code]``
+=======  =====  ==============================================================
+
+A subcarrier with code 0, or with both levels 0, has zero power and is masked.
+Otherwise both levels must be odd integers from -31 to 31, which covers QPSK
+up to 1024-QAM. Any other level is a reference error: that subcarrier is
+masked, and the symbol counts once in ``REF_ERRORS``. A packet of the wrong
+length (``TLAST`` before the 512th beat, or missing on it) is a reference error
+too. The packet is discarded and counted once, and the beat after the error
+starts a new packet. The symbol whose reference was discarded is dropped.
+
+The scale code is needed because a bare level does not identify the
+constellation: level (1, 1) is a QPSK point at 1/sqrt(2) and an inner 256-QAM
+point at 1/sqrt(170), and a slot mixes them (DMRS beside data).
+
+Pairing with received frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block stores up to four reference symbols and holds ``o_ref_tready`` low
+when they are full. Reference frames are numbered like received frames. When
+``ENABLE`` rises the store is emptied, and the first reference frame whose
+``TUSER`` arrives afterwards is frame 0, which pairs with the first received
+frame after the marker. Later frames pair in order (skipped received frames
+included), and within a frame reference symbol ``k`` belongs to received
+symbol ``k``. The mapper may run ahead of the air, so a reference that arrives
+before the marker is kept.
+
+Reference beats are accepted and discarded while ``ENABLE`` is clear, the
+framer is idle, and no framed symbol still waits for its reference, and also
+between ``ENABLE`` rising and the first ``TUSER``. So a reference that arrives
+late at the end of a run still pairs with its symbol, and stale frames sent
+after an abort never pair with the next run. A reference older than the
+symbol the block needs is discarded. A received symbol whose reference can no
+longer arrive (the stream has moved on to a later symbol, or the packet was
+discarded) is dropped.
+
+A late reference holds up the engine. Received symbols wait in the two symbol
+buffers, and the next symbol that finds both full is dropped.
+
+Registers
+---------
+
+The register block is an APB4 slave with 32-bit registers in a 4 KB space.
+Registers take full-word writes only: a write whose ``PSTRB`` is not
+``4'b1111`` gets ``PSLVERR`` and changes nothing. Accesses complete with no
+wait state, except the table data ports, which hold ``PREADY`` low until the
+table has been read or written. ``PREADY`` is low during reset. Unused bits read
+0 and ignore writes.
+
+Configuration registers are written freely into a shadow copy and take effect
+at the first frame start after software sets ``CTRL.COMMIT``. A frame start
+without a pending commit uses the committed copy, which holds the reset values
+until the first commit. Run settings and buffer bases are written only while
+they are not in use. Everything else acts at once.
+
+=======  =======================  ======  ===========================================
+Offset   Name                     Access  Description
+=======  =======================  ======  ===========================================
+0x000    ``ID``                   RO      0x4C48_0100
+0x004    ``CTRL``                 RW      enable, commit, abort, counter clear
+0x008    ``STATUS``               RO      idle, running, commit pending, live contexts
+0x00C    ``IRQ_STATUS``           W1C     interrupt status
+0x010    ``IRQ_ENABLE``           RW      interrupt enables
+0x014    ``FRAME_CFG``            RW      frame length, clutter removal, banks (config)
+0x018    ``RANGE_START``          RW      first kept range bin (config)
+0x01C    ``MARKER_OFFSET``        RW      marker offset in samples (run setting)
+0x020    ``CP_COUNT``             RW      CP table length (run setting)
+0x024    ``CG_CTRL``              RW      clock-gate debug override
+0x030    ``CT_BASE_LO``           RW      corner-turn region base [31:12] (base)
+0x034    ``CT_BASE_HI``           RW      corner-turn region base [39:32] (base)
+0x038    ``MAP_BASE_LO``          RW      map region base [31:12] (base)
+0x03C    ``MAP_BASE_HI``          RW      map region base [39:32] (base)
+0x040    ``LIST_BASE_LO``         RW      detection list base [31:12] (base)
+0x044    ``LIST_BASE_HI``         RW      detection list base [39:32] (base)
+0x050    ``CFAR_CFG``             RW      detector mode and rank (config)
+0x054    ``CFAR_ALPHA``           RW      detector scales (config)
+0x058    ``CFAR_RANGE``           RW      detector range limits (config)
+0x05C    ``DET_CAP``              RW      detection list cap (config)
+0x060    ``COEF_ADDR``            RW      coefficient table pointer
+0x064    ``COEF_DATA``            RW      coefficient table data port
+0x068    ``WIN_ADDR``             RW      window table pointer
+0x06C    ``WIN_DATA``             RW      window table data port
+0x080    ``SCALE0..15``           RW      scale registers, 0x080 + 4 x code (config)
+0x0C0    ``SYM_FRAMED``           RO      symbols framed
+0x0C4    ``SYM_DONE``             RO      symbols processed
+0x0C8    ``SYM_DROPPED``          RO      symbols dropped
+0x0CC    ``FRAMES_SKIPPED``       RO      frames skipped for lack of a context
+0x0D0    ``REF_ERRORS``           RO      reference errors
+0x0D4    ``AXI_ERRORS``           RO      bursts with an error response
+0x0D8    ``FRAME_SEQ``            RO      sequence number of the last frame started
+0x0DC    ``LATENCY_LAST``         RO      latency of the last completed frame, clocks
+0x0E0    ``LATENCY_MAX``          RO      largest frame latency since reset, clocks
+0x0E8    ``CYCLES_LO/HI``         RO      clock cycles since reset or clear (64 bit)
+0x0F0    ``XFORM_EN_LO/HI``       RO      cycles the shared engine was clocked
+0x0F8    ``DOPPLER_EN_LO/HI``     RO      cycles the Doppler engine was clocked
+0x100    ``CP_TABLE0..63``        RW      CP table, 0x100 + 4 x index (run setting)
+0x200    ``CFAR_EN_LO/HI``        RO      cycles the detector was clocked
+=======  =======================  ======  ===========================================
+
+Any other address gets ``PSLVERR`` and reads 0. A write to a read-only
+register gets ``PSLVERR`` and changes nothing.
+
+Fields
+~~~~~~
+
+=================  =======  =====  ====================================================
+Register           Bits     Reset  Field
+=================  =======  =====  ====================================================
+``CTRL``           [0]      0      ``ENABLE``: run; cleared by ``ABORT``
+``CTRL``           [1]      0      ``COMMIT``: write 1 to request; reads 1 until the
+                                   shadow configuration is applied at a frame start
+``CTRL``           [2]      0      ``ABORT``: write 1 to abort the run; reads 0
+``CTRL``           [3]      0      ``CYCLES_CLEAR``: write 1 to clear the cycle
+                                   counters; reads 0
+``STATUS``         [0]      1      ``IDLE``: framer idle, no live context, no work in
+                                   any unit and no burst outstanding
+``STATUS``         [1]      0      ``RUNNING``: framer not idle
+``STATUS``         [2]      0      ``COMMIT_PENDING``
+``STATUS``         [6:4]    0      ``CTX_LIVE``: one bit per frame context
+``IRQ_*``          [0]      0      ``FRAME_DONE``: a context was released
+``IRQ_*``          [1]      0      ``MAP_DONE``: a map header was acknowledged
+``IRQ_*``          [2]      0      ``SYM_DROPPED``: a symbol was dropped
+``IRQ_*``          [3]      0      ``AXI_ERROR``: a burst got an error response
+``IRQ_*``          [4]      0      ``LIST_OVERFLOW``: a detection list overflowed
+``IRQ_*``          [5]      0      ``REF_ERROR``: a reference error was counted
+``FRAME_CFG``      [1:0]    2      ``FLEN``: 0 = 128, 1 = 256, 2 = 512 symbols; 3 is
+                                   refused
+``FRAME_CFG``      [4]      0      ``CLUTTER_EN``: remove the slow-time mean
+``FRAME_CFG``      [8]      0      ``COEF_EN``: apply the frequency coefficients
+``FRAME_CFG``      [9]      0      ``COEF_BANK``
+``FRAME_CFG``      [12]     0      ``WIN_EN``: apply the slow-time window
+``FRAME_CFG``      [13]     0      ``WIN_BANK``
+``RANGE_START``    [9:0]    0      first kept bin, 0 to 768; larger is refused
+``MARKER_OFFSET``  [15:0]   0      samples from the marker beat to the first frame
+``CP_COUNT``       [6:0]    56     table entries in use, 1 to 64; others refused
+``CP_TABLE[i]``    [7:0]    \*     prefix length in samples; entry 0 is 136, the
+                                   rest 72
+``CG_CTRL``        [0]      0      force the shared-engine clock on
+``CG_CTRL``        [1]      0      force the Doppler-engine clock on
+``CG_CTRL``        [2]      0      force the detector clock on
+``*_BASE_LO``      [31:12]  0      base address bits [31:12]; bits [11:0] read 0
+``*_BASE_HI``      [7:0]    0      base address bits [39:32]
+``CFAR_CFG``       [0]      0      mode: 0 = cell average, 1 = ordered statistic
+``CFAR_CFG``       [7:4]    0      rank ``K`` for the ordered statistic
+``CFAR_ALPHA``     [15:0]   0      ``ALPHA_R``, unsigned 8.8
+``CFAR_ALPHA``     [31:16]  0      ``ALPHA_D``, unsigned 8.8
+``CFAR_RANGE``     [7:0]    0      ``MIN_RANGE``
+``CFAR_RANGE``     [15:8]   255    ``MAX_RANGE``
+``DET_CAP``        [10:0]   256    list cap, 1 to 1024; others refused
+``COEF_ADDR``      [9:0]    0      table index, advanced after every data access
+``COEF_ADDR``      [16]     0      bank
+``WIN_ADDR``       [8:0]    0      table index, advanced after every data access
+``WIN_ADDR``       [16]     0      bank
+``*_DATA``         [15:0]   --     table word at the pointer
+``SCALE[code]``    [15:0]   \*     unsigned 6.10; code 1 = 1448 (QPSK), 2 = 3238
+                                   (16-QAM), 3 = 6636 (64-QAM), 4 = 13351 (256-QAM),
+                                   5 = 26742 (1024-QAM), others 0
+=================  =======  =====  ====================================================
+
+Counters are 32 bits, count from 0 after reset and wrap. A 64-bit counter is
+read low half first: reading ``_LO`` captures the high half, which the next
+read of ``_HI`` returns. The frame latency is counted from the cycle the last
+useful sample of the frame is accepted to the cycle the frame's context is
+released.
+
+The scale registers hold the inverse of the constellation normalisation, and
+with it any power offset between DMRS and data. Codes 6 to 15 are free for
+software, and a code whose register is 0 masks its subcarriers.
+
+Refused writes
+~~~~~~~~~~~~~~
+
+Each case below gets ``PSLVERR`` and leaves every register and table as it was:
+
+* a partial write (``PSTRB`` not all ones), an unmapped address, a write to a
+  read-only register;
+* ``FRAME_CFG.FLEN`` = 3, ``RANGE_START`` above 768, ``CP_COUNT`` of 0 or above
+  64, ``DET_CAP`` of 0 or above 1024;
+* ``MARKER_OFFSET``, ``CP_COUNT`` or a CP table entry while ``STATUS.RUNNING``
+  is set;
+* a base address register while any context is live (``STATUS.CTX_LIVE`` not
+  zero);
+* a read or write of ``COEF_DATA`` or ``WIN_DATA`` whose bank is in use.
+
+A coefficient bank is in use when a live context has ``COEF_EN`` set and that
+bank in its snapshot, when ``COMMIT`` is pending and the shadow ``FRAME_CFG``
+has ``COEF_EN`` and selects that bank, or when the framer runs and the
+committed ``FRAME_CFG`` has ``COEF_EN`` and selects that bank (the next frame
+start would use it). The same rule with ``WIN_EN`` and ``WIN_BANK`` guards the
+window banks. A refused data access does not advance the pointer.
+
+Table access
+~~~~~~~~~~~~
+
+The coefficient tables hold ``W(k)`` for the 1024 subcarriers, in two banks of
+16-bit unsigned words (``W = word / 65536``). Zero masks a subcarrier, which is
+how software marks guard bands, DC and reserved subcarriers. The window tables
+hold ``w(m)`` for up to 512 symbols in two banks in the same format. Software
+writes ``*_ADDR`` once and then streams words through ``*_DATA``. RAM contents
+are undefined after reset, so a bank must be written before a frame uses it.
+
+Memory layouts
+--------------
+
+All base addresses are 4 KB aligned. The regions of the three contexts are
+fixed in size for the largest frame, so they never overlap whatever ``M`` the
+frames use, and each context's region is written only by its own frame.
+
+Corner-turn region
+~~~~~~~~~~~~~~~~~~
+
+Context ``k`` owns 2 MB at ``CT_BASE + k x 0x20_0000``. The sample of kept
+bin ``r`` (0 to 255), symbol ``m`` and channel ``c`` is at byte offset::
+
+    ((r / 2) x M + m) x 32 + (r mod 2) x 16 + c x 4
+
+Each sample is 32 bits, I in the low half and Q in the high half, at the
+sample's own exponent (kept on chip). One 16-byte beat holds the four channels
+of one symbol and one bin. Tiles of 8 symbols and 2 bins are written as
+16-beat bursts, and the slow-time record of a bin pair (``M x 32`` bytes) is
+read as 256-beat bursts. Software has no use for this region, and its contents
+are undefined.
+
+Map region
+~~~~~~~~~~
+
+Context ``k`` writes its map at ``MAP_BASE + k x 0x8_0000`` and its header at
+``MAP_BASE + 0x18_0000 + k x 64``, so the whole region is 1.5 MB plus 192
+bytes. Row ``n`` (kept bin ``RANGE_START + n``) starts at offset ``n x M x 4``
+and holds ``M`` cells in natural Doppler order. Cell ``d`` is at ``d x 4``.
+Doppler bins 0 to ``M/2 - 1`` are zero and positive velocities, bins ``M/2``
+to ``M - 1`` are negative. Each cell is an IEEE-754 binary32 power value (see
+Numerics).
+
+The header is sixteen 32-bit little-endian words:
+
+=====  ===================================================================
+Word   Content
+=====  ===================================================================
+0      magic 0x5052_484C
+1      frame sequence number
+2      ``M``
+3      frame exponent, signed (for information, already folded into the cells)
+4      flags: [0] ``VALID``, [1] ``ABORTED``, [2] ``AXI_ERROR``,
+       [3] ``HEADERS_ONLY``, [4] ``OVERFLOW``
+5      dropped symbols of the frame
+6      ``RANGE_START``
+7      context
+8-15   zero
+=====  ===================================================================
+
+The header is written twice. Before the first row of a frame, the header is
+written with ``VALID`` clear, and the rows start only after its write response.
+After the write response of the last row, the final header is written with
+``VALID`` set. A frame's map can be overwritten by a later frame of the same
+context as soon as the context is released, so software must read a map as
+follows: read the header and check ``VALID`` and the sequence number, read the
+rows, then read the header again. If the second read shows the same sequence
+number with ``VALID`` set, the rows belong to that frame.
+
+Detection list region
+~~~~~~~~~~~~~~~~~~~~~
+
+Context ``k`` writes its list at ``LIST_BASE + k x 0x8000``: a 64-byte header
+followed by up to ``DET_CAP`` entries of 16 bytes in raster order (range, then
+Doppler). The detector is not built yet, and the entry and header contents will
+be fixed with it. The header follows the same two-write rule as the map
+header, with its magic 0x5444_484C, the sequence number, the entry count and
+the flags.
+
+Frames with errors
+~~~~~~~~~~~~~~~~~~
+
+A frame that is aborted, or whose tile write got an error response, is
+finished with headers only: ``HEADERS_ONLY`` and ``ABORTED`` or ``AXI_ERROR``
+are set in the final header, and no row is written, because the corner-turn
+region may still hold an older frame's samples. A failed read beat is used as
+zero and a failed map write is not retried. In both cases the frame runs to
+the end and ``AXI_ERROR`` is set in its header. The next frame starts clean.
+
+Interrupts
+----------
+
+Each event sets its bit in ``IRQ_STATUS``. ``o_irq`` is high while any bit of
+``IRQ_STATUS & IRQ_ENABLE`` is set. Bits are cleared by writing 1.
+
+Abort, errors and reset
+-----------------------
+
+Writing ``CTRL.ABORT`` ends the current frame at once and clears ``ENABLE``.
+Symbols already framed but not yet transformed are dropped and counted, the
+partial staging group is closed, and the frame is finished with headers only
+and ``ABORTED`` set. Frames already in the back end finish normally. The framer
+waits for ``ENABLE`` and a marker again, and the reference store is emptied
+when ``ENABLE`` is set.
+
+An error response (SLVERR or DECERR) on any burst counts once in
+``AXI_ERRORS``, raises ``AXI_ERROR``, and flags the frame the burst belongs to.
+
+There is one clock and one reset. ``i_rst_n`` is also the reset of the AXI
+interface (ARESETn): the memory side must be reset with the block, and no
+burst survives a reset. Software that wants to keep the interconnect running
+clears ``ENABLE`` and waits for ``STATUS.IDLE``, which means no frame is live
+and no burst is outstanding. While ``i_rst_n`` is low, ``o_rx_tready``,
+``o_ref_tready``, every AXI ``VALID`` and ``READY`` output and ``o_apb_pready``
+are low, so no port accepts a transfer. Clock gates are open during reset so
+the reset reaches every flop. After reset all registers hold their reset
+values, counters are zero, no context is live, and the framer is idle. RAM
+contents are undefined and nothing depends on them before they are written.
+A transfer offered in the first cycle after reset is accepted normally.
+
+Simultaneous requests
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Requests that meet
+     - Outcome
+   * - ``COMMIT`` written in the cycle of a frame start
+     - the frame uses the previous committed copy, and the commit applies at the next frame start
+   * - configuration written while ``COMMIT`` is pending
+     - the written value is part of the commit
+   * - W1C of an ``IRQ_STATUS`` bit in the cycle its event fires
+     - the bit stays set
+   * - counter read in the cycle it increments
+     - the read returns the value before the increment
+   * - ``ABORT`` in the cycle a frame starts
+     - the new frame is the one aborted and is finished with headers only
+   * - ``ABORT`` while idle
+     - ``ENABLE`` is cleared and nothing else happens
+   * - ``ENABLE`` cleared during a frame
+     - the frame completes and the framer goes idle at its end
+   * - table access to a bank in use
+     - refused with ``PSLVERR``
+   * - run setting written while running
+     - refused with ``PSLVERR``
+   * - base address written while a context is live
+     - refused with ``PSLVERR``
+   * - marker while running
+     - ignored
+   * - events of several units in one cycle
+     - every event is counted
+   * - responses of different IDs
+     - any order, accepted as they come
+
+Numerics
+--------
+
+Every number in the datapath is a block-floating-point value: an integer
+mantissa and an exponent shared by a block, where ``v`` with exponent ``e``
+stands for ``v x 2^e`` in units of an input sample. Every rounding step rounds
+to nearest with ties to even. Nothing saturates except the corner-turn
+rounding and the input clipping that the radio already applied.
+
+=========================  =====================================================
+Boundary                   Format
+=========================  =====================================================
+receive samples            16-bit I and Q, exponent 0
+engine input               18-bit I and Q; the block is shifted left by ``s``
+                           so that its largest component ``p`` meets
+                           ``2^15 < p x 2^s <= 2^16`` (half scale), exponent
+                           ``-s`` plus the block's exponent
+engine stages              ten radix-2 stages, each ``(a + b) / 2`` and
+                           ``(a - b) / 2`` with rounding, exponent plus one
+                           per stage; twiddles 18-bit with 16 fraction bits;
+                           each complex product rounded back to 18 bits
+engine output              ``sum x[n] e^(-j2 pi kn/N)`` (FFT) or
+                           ``sum X[k] e^(+j2 pi kn/N)`` (IFFT), no 1/N
+frequency buffer           18-bit I and Q and a block exponent
+corner-turn samples        16-bit I and Q rounded from 18 bits, exponent + 2
+Doppler input              18-bit I and Q at the frame exponent, the largest
+                           exponent of any processed symbol and channel of the
+                           frame
+map cells                  IEEE-754 binary32, round to nearest even
+=========================  =====================================================
+
+The guard bit of the half-scale entry is needed because a rotation can turn a
+component into the full magnitude, up to sqrt(2) times the largest component.
+A clipped input of (32767, 32767) becomes (46340, 0) times the scale at the
+twiddle ``e^(-j pi/4)``. With the entry at half scale and a halving in every
+stage, the magnitude never grows past its entry bound.
+
+Map cell
+~~~~~~~~
+
+Let ``Y[c][m](k)`` be the FFT of the 1024 useful samples of channel ``c`` and
+symbol ``m``, and ``L``, ``code`` the reference level and scale code of bin
+``k``. The divider forms::
+
+    F[c][m](k) = Y[c][m](k) x conj(L) x R(|L|^2) x G(code) x W(k)
+
+where ``R(|L|^2) = 1 / |L|^2`` from a constant table with an entry for every
+level pair the rule allows, ``G`` is the scale register divided by 1024, and
+``W`` is the coefficient divided by 65536, or exactly 1 when ``COEF_EN`` is
+clear. Masked bins are zero. The range profile is the IFFT of the divided bins
+with no normalisation, ``r[c][m](n) = sum over k of F[c][m](k) e^(+j2 pi kn/1024)``,
+and only bins ``n = RANGE_START .. RANGE_START + 255`` are kept. A dropped or
+blank symbol has ``r = 0``. With ``CLUTTER_EN``, the mean of ``r`` over the
+processed, non-blank symbols of the frame is subtracted from each of them per
+bin and channel. The map cell of row ``n`` and Doppler bin ``d`` is::
+
+    P(n, d) = sum over c of | sum over m of w(m) r[c][m](n) e^(-j2 pi md/M) |^2
+
+with ``w(m)`` the window word divided by 65536, or exactly 1 when ``WIN_EN``
+is clear. This is the periodogram of the reference thesis (equation 2.31)
+without its ``1 / NM`` factor, summed over the four channels.
+
+Divider and corner turn
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The divider keeps at least 18 significant bits through its products and
+records the largest component of each block, so the IFFT entry shift again
+places it at half scale. The block exponent carries the FFT exponent and the
+scale of the reciprocal, scale register and coefficient. The corner turn
+rounds each kept bin to 16 bits and records the exponent per symbol and channel.
+On the read side each sample is shifted right, with rounding, by the frame
+exponent minus its own exponent, so every sample of the frame shares one
+exponent, which the Doppler engine folds into the binary32 cells.
+
+Error budget
+~~~~~~~~~~~~
+
+The accuracy target is the thesis three-target scene (Table 3.2, 28 GHz) at
+20 dB SNR per channel: peaks in exactly the range and Doppler bins of a
+double-precision NumPy periodogram, and peak-to-noise within 0.5 dB of it. A
+loss of 0.5 dB in peak-to-noise corresponds to added quantisation noise at
+-9.6 dB relative to the scene's own noise floor in the map, so the datapath
+has to keep its own noise at least 10 dB below the thermal noise of the
+received samples, with margin at each stage. The figures below are estimates
+from the word lengths (about 6 dB per bit below the block peak), not
+measurements. The measured figures are in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stage
+     - Quantisation noise to signal
+     - Relative to the scene noise
+   * - 16-bit samples, noise near -30 dBFS
+     - input reference
+     - 0 dB
+   * - forward transform, 18 bits, half-scale entry
+     - about -90 dB
+     - below -55 dB
+   * - divider, 18 bits kept
+     - about -95 dB
+     - below -60 dB
+   * - inverse transform, 18 bits
+     - about -90 dB
+     - below -55 dB
+   * - corner turn, 16 bits at the block exponent
+     - about -85 dB of the block peak
+     - below -50 dB
+   * - alignment to the frame exponent
+     - the exponent spread of the frame
+     - below -40 dB for a 3-bit spread
+   * - Doppler engine and binary32
+     - about -90 dB
+     - below -55 dB
+
+The sum of these stays below -35 dB relative to the thermal noise, about 0.002
+dB of peak-to-noise, so the 0.5 dB target is met with a wide margin in the
+normal scene. The margin narrows where the corner turn shifts a symbol with a
+much weaker block peak than the strongest symbol of the frame, for example a
+saturating near reflector in some symbols only. The end-to-end tests check the
+target on the three-target scene and on the near-reflector scene, and the
+per-cell bound of the scoreboard is ``|P - P_model| <= 2^-12 x max(P) + 2^-8 x
+P_model`` per cell.
+
+Clock gating and measurement
+----------------------------
+
+The shared engine and the Doppler engine are clocked only in cycles where they
+advance. The shared engine runs 2048 clocks for each 2740-clock symbol at full
+rate, plus a flush of its pipeline at the end of each frame, and the Doppler
+engine runs ``4 x 256 x M`` clocks per frame plus a flush. ``CG_CTRL`` forces
+either clock on for debug, and ``i_test_en`` forces every gate open. The
+enabled-cycle counters give the load over any interval, and the requirements
+bound it at 80% for the shared engine and 45% for the Doppler engine at full
+rate.
