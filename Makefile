@@ -46,7 +46,9 @@ elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILDS)))
 $(BUILD)/elab/%.ok: rtl/*.sv rtl/*.f
 	@mkdir -p $(dir $@)
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "read_slang -DSYNTHESIS -f rtl/lh_isac.f --top lh_isac $(SLANG_$*); \
-	  proc; select -assert-none t:\$$*latch* a:src=*lh_clock_gate.sv* %d; check -assert"
+	  proc; select -assert-none t:\$$*latch* a:src=*lh_clock_gate.sv* %d; check -assert; \
+	  write_rtlil $(BUILD)/elab/$*.il"
+	awk -f syn/undriven.awk $(BUILD)/elab/$*.il
 	@touch $@
 
 # Simulation: one binary per testbench top, one run per test. A test.mk sets

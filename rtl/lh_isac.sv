@@ -571,6 +571,10 @@ module lh_isac
         .o_busy             (list_busy)
     );
   end else begin : g_no_cfar
+    logic unused_cfar_inputs;
+
+    // Settings only the detector reads
+    assign unused_cfar_inputs = ^{list_base, cfar_gate_en};
     assign list_frame_ready = 1'b1;
     assign list_cell_ready = 1'b1;
     assign wr_req_valid[WR_CLIENT_LIST] = 1'b0;
