@@ -55,7 +55,7 @@ $(BUILD)/elab/%.ok: rtl/*.sv rtl/*.f
 # <top>_SRC for each top and <test>_TOP, <test>_ARGS (and optionally
 # <test>_SEED, <test>_TIMEOUT, and <test>_POST, a command run from the
 # repository root after a clean simulation that must also exit 0).
-SIM_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/*/*.sv dv/*/*/*.sv dv/*/*/*.svh)
+SIM_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh)
 TOPS := $(sort $(foreach t,$(TESTS),$($(t)_TOP)))
 
 define BUILD_template

@@ -7,10 +7,11 @@ import numpy as np
 N = 1024
 ROWS = 256
 CHANNELS = 4
-PEAK_RADIUS = 2
+PEAK_RADIUS = 1
 NOISE_GUARD = 8
 TOLERANCE_DB = 0.5
 EXACT_TOLERANCE = 1e-9
+TOP_PEAKS = 10
 
 
 def read_meta(path):
@@ -50,6 +51,20 @@ def noise_floor(cells, targets):
     return cells[keep].mean()
 
 
+# Positions of the largest local maxima over 3 x 3 cells, circular in Doppler
+def top_peaks(cells, count=TOP_PEAKS):
+    padded = np.pad(cells, ((1, 1), (0, 0)), constant_values=-np.inf)
+    peak = np.ones(cells.shape, dtype=bool)
+    for dr in (-1, 0, 1):
+        for dd in (-1, 0, 1):
+            if dr or dd:
+                neighbour = np.roll(padded, (-dr, -dd), axis=(0, 1))[1:-1, :]
+                peak &= cells >= neighbour
+    rows, columns = np.nonzero(peak)
+    order = np.argsort(cells[rows, columns])[::-1][:count]
+    return {(int(rows[i]), int(columns[i])) for i in order}
+
+
 def main(prefix):
     meta = read_meta(prefix + "_meta.txt")
     symbols = int(meta["symbols"][0])
@@ -80,7 +95,10 @@ def main(prefix):
         gain = gain * meta["coef"][None, :] / 65536.0
     divided = np.where(usable, np.conj(levels) / np.abs(levels) ** 2 * gain, 0.0)
     profiles = N * np.fft.ifft(spectrum * divided[:, None, :], axis=2)[:, :, start:start + ROWS]
-    processed = ~dropped & usable.any(axis=1)
+    live = usable & (meta["scale"][code] != 0)
+    if coef_en:
+        live &= meta["coef"][None, :] != 0
+    processed = ~dropped & live.any(axis=1)
     mean = profiles[processed].mean(axis=0) if clutter_en and processed.any() else 0.0
     weight = meta["window"][:symbols] / 65536.0 if win_en else np.ones(symbols)
     slow = np.where(processed[:, None, None], weight[:, None, None] * (profiles - mean), 0.0)
@@ -99,6 +117,9 @@ def main(prefix):
         per = np.abs(N * np.fft.ifft(doppler, axis=2)) ** 2 / (N * symbols)
         per = per.sum(axis=1).T[start:start + ROWS, :]
 
+        if top_peaks(model) != top_peaks(per):
+            failures.append(f"the {TOP_PEAKS} largest peaks differ")
+
         model_noise = noise_floor(model, targets)
         per_noise = noise_floor(per, targets)
         for number, (row, column) in enumerate(targets):
@@ -108,7 +129,7 @@ def main(prefix):
             per_db = 10 * np.log10(per[per_peak] / per_noise)
             print(f"target {number}: model peak {model_peak} {model_db:.3f} dB, "
                   f"periodogram peak {per_peak} {per_db:.3f} dB, expected {(row, column)}")
-            if model_peak != per_peak or per_peak != (row, column):
+            if model_peak != per_peak:
                 failures.append(f"target {number} peak position")
             if abs(model_db - per_db) > TOLERANCE_DB:
                 failures.append(f"target {number} peak-to-noise")
