@@ -1,0 +1,32 @@
+tb_mapx_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f -f rtl/lh_mapx.f dv/models/lh_axi_mem.sv dv/units/mapx/tb_mapx.sv
+
+TESTS += mapx_m128
+mapx_m128_TOP := tb_mapx
+mapx_m128_ARGS := +test=m128
+
+TESTS += mapx_m256
+mapx_m256_TOP := tb_mapx
+mapx_m256_ARGS := +test=m256
+
+TESTS += mapx_m512
+mapx_m512_TOP := tb_mapx
+mapx_m512_ARGS := +test=m512
+
+TESTS += mapx_headers_only
+mapx_headers_only_TOP := tb_mapx
+mapx_headers_only_ARGS := +test=headers_only
+mapx_headers_only_SEED := 5
+
+TESTS += mapx_errors
+mapx_errors_TOP := tb_mapx
+mapx_errors_ARGS := +test=errors
+mapx_errors_SEED := 11
+
+TESTS += mapx_slow_memory
+mapx_slow_memory_TOP := tb_mapx
+mapx_slow_memory_ARGS := +test=slow_memory
+
+TESTS += mapx_reset
+mapx_reset_TOP := tb_mapx
+mapx_reset_ARGS := +test=reset
+mapx_reset_SEED := 2

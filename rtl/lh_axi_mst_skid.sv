@@ -1,0 +1,55 @@
+// Register slice with a skid entry, full rate and no combinational ready path
+module lh_axi_mst_skid #(
+    parameter int WIDTH = 8
+) (
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data
+);
+
+  logic out_valid_r;
+  logic skid_valid_r;
+  logic [WIDTH-1:0] out_data_r;
+  logic [WIDTH-1:0] skid_data_r;
+  logic out_free;
+
+  assign out_free = !out_valid_r || i_ready;
+  assign o_ready  = !skid_valid_r;
+  assign o_valid  = out_valid_r;
+  assign o_data   = out_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      skid_valid_r <= 1'b0;
+      out_data_r   <= '0;
+    end else if (out_free) begin
+      out_valid_r  <= skid_valid_r || i_valid;
+      skid_valid_r <= 1'b0;
+      if (skid_valid_r) out_data_r <= skid_data_r;
+      else if (i_valid) out_data_r <= i_data;
+    end else if (i_valid && !skid_valid_r) begin
+      skid_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!out_free && i_valid && !skid_valid_r) skid_data_r <= i_data;
+  end
+
+`ifndef SYNTHESIS
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
+  a_skid_only_when_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
+`endif
+
+endmodule

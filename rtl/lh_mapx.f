@@ -1,0 +1,1 @@
+rtl/lh_mapx.sv
