@@ -175,8 +175,9 @@ useful sample (the engine is behind), when its reference symbol can no longer
 arrive, or when an abort cuts it off before its transforms start. When the block
 is idle, ``SYM_FRAMED = SYM_DONE + SYM_DROPPED``.
 
-A processed symbol whose reference has no unmasked subcarrier (every
-subcarrier zero power, masked or in error) is blank. It is counted as done but
+A processed symbol whose reference has no unmasked subcarrier is blank. A
+subcarrier is masked when it has zero power, a level error, a scale register
+of 0, or (with ``COEF_EN``) a coefficient of 0. It is counted as done but
 treated like a dropped symbol in the map: it contributes zero and is left out
 of the clutter mean, because a symbol without transmitted power carries no
 information about the scene.
@@ -201,10 +202,12 @@ Bits     Field  Meaning
 A subcarrier with code 0, or with both levels 0, has zero power and is masked.
 Otherwise both levels must be odd integers from -31 to 31, which covers QPSK
 up to 1024-QAM. Any other level is a reference error: that subcarrier is
-masked, and the symbol counts once in ``REF_ERRORS``. A packet of the wrong
-length (``TLAST`` before the 512th beat, or missing on it) is a reference error
-too. The packet is discarded and counted once, and the beat after the error
-starts a new packet. The symbol whose reference was discarded is dropped.
+masked, and the symbol counts once in ``REF_ERRORS``. A packet is every beat
+up to and including the next ``TLAST``, and each packet is one reference
+symbol. A packet of any length other than 512 beats (``TLAST`` early, or
+missing on the 512th beat, in which case the packet runs on to the next
+``TLAST``) is a reference error: it is discarded and counted once in
+``REF_ERRORS``, and the received symbol it belonged to is dropped.
 
 The scale code is needed because a bare level does not identify the
 constellation: level (1, 1) is a QPSK point at 1/sqrt(2) and an inner 256-QAM
@@ -447,7 +450,8 @@ Word   Content
 =====  ===================================================================
 
 The header is written twice. Before the first row of a frame, the header is
-written with ``VALID`` clear, and the rows start only after its write response.
+written with ``VALID`` clear and the flags word zero, and the rows start only
+after its write response.
 After the write response of the last row, the final header is written with
 ``VALID`` set. A frame's map can be overwritten by a later frame of the same
 context as soon as the context is released, so software must read a map as
@@ -600,8 +604,9 @@ bin and channel. The map cell of row ``n`` and Doppler bin ``d`` is::
 
     P(n, d) = sum over c of | sum over m of w(m) r[c][m](n) e^(-j2 pi md/M) |^2
 
-with ``w(m)`` the window word divided by 65536, or exactly 1 when ``WIN_EN``
-is clear. This is the periodogram of the reference thesis (equation 2.31)
+with ``w(m)`` the window word ``m`` divided by 65536, or exactly 1 when
+``WIN_EN`` is clear. ``m`` is the symbol index within the frame, so a frame
+of ``M`` symbols uses window words 0 to ``M - 1``. This is the periodogram of the reference thesis (equation 2.31)
 without its ``1 / NM`` factor, summed over the four channels.
 
 Divider and corner turn
@@ -623,49 +628,42 @@ The accuracy target is the thesis three-target scene (Table 3.2, 28 GHz) at
 20 dB SNR per channel: peaks in exactly the range and Doppler bins of a
 double-precision NumPy periodogram, and peak-to-noise within 0.5 dB of it. A
 loss of 0.5 dB in peak-to-noise corresponds to added quantisation noise at
--9.6 dB relative to the scene's own noise floor in the map, so the datapath
-has to keep its own noise at least 10 dB below the thermal noise of the
-received samples, with margin at each stage. The figures below are estimates
-from the word lengths (about 6 dB per bit below the block peak), not
-measurements. The measured figures are in the README.
+-9.6 dB relative to the scene's own noise in the map, so every stage has to
+keep its rounding noise well below the thermal noise of the received samples.
+At 20 dB SNR the thermal noise sits 20 dB below the signal of a block, so a
+stage whose quantisation noise is 60 dB below the block signal adds noise 40
+dB below the thermal noise.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Stage
-     - Quantisation noise to signal
-     - Relative to the scene noise
-   * - 16-bit samples, noise near -30 dBFS
-     - input reference
-     - 0 dB
-   * - forward transform, 18 bits, half-scale entry
+     - Quantisation noise to block signal
+     - Source
+   * - forward and inverse transform, 18 bits, half-scale entry
+     - -67 dB (worst of 60 random full-scale blocks: -67.8 dB)
+     - measured, ``make run-xform_engine``
+   * - divider, 18 bits kept, block peak renormalised
      - about -90 dB
-     - below -55 dB
-   * - divider, 18 bits kept
-     - about -95 dB
-     - below -60 dB
-   * - inverse transform, 18 bits
-     - about -90 dB
-     - below -55 dB
+     - estimate from word lengths
    * - corner turn, 16 bits at the block exponent
      - about -85 dB of the block peak
-     - below -50 dB
+     - estimate from word lengths
    * - alignment to the frame exponent
-     - the exponent spread of the frame
-     - below -40 dB for a 3-bit spread
-   * - Doppler engine and binary32
-     - about -90 dB
-     - below -55 dB
+     - about -85 dB plus 6 dB per bit of exponent spread
+     - estimate, a 3-bit spread gives about -67 dB
+   * - Doppler engine and binary32 cells
+     - about -80 dB
+     - estimate from word lengths
 
-The sum of these stays below -35 dB relative to the thermal noise, about 0.002
-dB of peak-to-noise, so the 0.5 dB target is met with a wide margin in the
-normal scene. The margin narrows where the corner turn shifts a symbol with a
-much weaker block peak than the strongest symbol of the frame, for example a
-saturating near reflector in some symbols only. The end-to-end tests check the
-target on the three-target scene and on the near-reflector scene, and the
-per-cell bound of the scoreboard is ``|P - P_model| <= 2^-12 x max(P) + 2^-8 x
-P_model`` per cell.
+Summed, the datapath noise stays about 40 dB below the thermal noise of the
+standard scene, so the 0.5 dB target has a wide margin. The margin narrows
+where the corner turn shifts a symbol whose block peak is much weaker than the
+strongest symbol of the frame, for example a saturating near reflector in some
+symbols only. The end-to-end tests check the target on the three-target scene,
+and the scoreboard's per-cell bound is
+``|P - P_model| <= 2^-12 x max(P) + 2^-8 x P_model``.
 
 Clock gating and measurement
 ----------------------------
