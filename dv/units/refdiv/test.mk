@@ -1,0 +1,32 @@
+tb_refdiv_SRC := -f rtl/lh_common.f -f rtl/lh_refdiv.f dv/units/refdiv/tb_refdiv.sv
+
+TESTS += refdiv_main
+refdiv_main_TOP := tb_refdiv
+refdiv_main_ARGS := +test=main
+
+TESTS += refdiv_pairing
+refdiv_pairing_TOP := tb_refdiv
+refdiv_pairing_ARGS := +test=pairing
+
+TESTS += refdiv_reset
+refdiv_reset_TOP := tb_refdiv
+refdiv_reset_ARGS := +test=reset
+refdiv_reset_SEED := 5
+
+TESTS += refdiv_table
+refdiv_table_TOP := tb_refdiv
+refdiv_table_ARGS := +test=table
+
+TESTS += refdiv_wrap
+refdiv_wrap_TOP := tb_refdiv
+refdiv_wrap_ARGS := +test=wrap
+
+TESTS += refdiv_random
+refdiv_random_TOP := tb_refdiv
+refdiv_random_ARGS := +test=random +seed=11
+refdiv_random_SEED := 11
+
+TESTS += refdiv_random_seed23
+refdiv_random_seed23_TOP := tb_refdiv
+refdiv_random_seed23_ARGS := +test=random +seed=23
+refdiv_random_seed23_SEED := 23

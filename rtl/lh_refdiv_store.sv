@@ -1,0 +1,403 @@
+// Reference store of the divider: takes the mapper stream, checks levels and
+// packet length, and keeps up to four reference symbols in a ring of slots.
+// Each slot remembers the run frame and symbol of its packet, and the oldest
+// untaken slot is compared with the symbol the scheduler needs to answer
+// ready, lost or drop. A taken slot stays busy until the datapath frees it.
+module lh_refdiv_store
+  import lh_pkg::*;
+#(
+    localparam int SLOTS  = 4,
+    localparam int SLOT_W = 2,
+    localparam int ROWS   = FFT_N / LANES,
+    localparam int ROW_W  = $clog2(ROWS),
+    localparam int WORD_W = LANES * 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic        i_ref_tvalid,
+    output logic        o_ref_tready,
+    input  logic [31:0] i_ref_tdata,
+    input  logic        i_ref_tlast,
+    input  logic        i_ref_tuser,
+
+    input logic i_enable,
+    input logic i_abort,
+    input logic i_framer_running,
+
+    input  logic                   i_need_valid,
+    input  logic [RUN_FRAME_W-1:0] i_need_frame,
+    input  logic [      SYM_W-1:0] i_need_sym,
+    output logic                   o_ref_ready,
+    output logic                   o_ref_lost,
+    input  logic                   i_ref_take,
+    output logic [     SLOT_W-1:0] o_take_slot,
+
+    input logic              i_free,
+    input logic [SLOT_W-1:0] i_free_slot,
+
+    input  logic              i_rd_en,
+    input  logic [SLOT_W-1:0] i_rd_slot,
+    input  logic [ ROW_W-1:0] i_rd_row,
+    output logic [WORD_W-1:0] o_rd_data,
+    output logic [ SLOTS-1:0] o_slot_live,
+
+    output logic o_ref_error
+);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_FILLING,
+    SLOT_READY,
+    SLOT_TAKEN
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    POS_BEFORE,
+    POS_SAME,
+    POS_AFTER
+  } pos_order_e;
+
+  localparam int BEAT_CNT_W = $clog2(FFT_N / 2);
+
+  // Position of a over b, frames compared modulo 2**RUN_FRAME_W
+  function automatic pos_order_e compare_pos(
+      input logic [RUN_FRAME_W-1:0] frame_a, input logic [SYM_W-1:0] sym_a,
+      input logic [RUN_FRAME_W-1:0] frame_b, input logic [SYM_W-1:0] sym_b);
+    logic [RUN_FRAME_W-1:0] frame_diff;
+    frame_diff = frame_a - frame_b;
+    if (frame_diff[RUN_FRAME_W-1]) return POS_BEFORE;
+    if (frame_diff != '0) return POS_AFTER;
+    if (sym_a < sym_b) return POS_BEFORE;
+    if (sym_a == sym_b) return POS_SAME;
+    return POS_AFTER;
+  endfunction
+
+  // Zero-power and level-error subcarriers are stored as all zeros
+  function automatic logic [15:0] clean_subcarrier(input lh_ref_sc_t sc);
+    if (sc.code == '0 || (sc.i == '0 && sc.q == '0)) return '0;
+    if (!sc.i[0] || !sc.q[0]) return '0;
+    return sc;
+  endfunction
+
+  function automatic logic level_error(input lh_ref_sc_t sc);
+    if (sc.code == '0 || (sc.i == '0 && sc.q == '0)) return 1'b0;
+    return !sc.i[0] || !sc.q[0];
+  endfunction
+
+  slot_state_e [SLOTS-1:0] state_r, state_nxt;
+  logic [SLOTS-1:0][RUN_FRAME_W-1:0] slot_frame_r, slot_frame_nxt;
+  logic [SLOTS-1:0][SYM_W-1:0] slot_sym_r, slot_sym_nxt;
+  logic [SLOTS-1:0] slot_live_r, slot_live_nxt;
+  logic [SLOT_W-1:0] fill_ptr_r, fill_ptr_nxt;
+  logic [SLOT_W-1:0] head_ptr_r, head_ptr_nxt;
+
+  logic armed_r, armed_nxt;
+  logic started_r, started_nxt;
+  logic in_packet_r, in_packet_nxt;
+  logic [BEAT_CNT_W-1:0] beat_r, beat_nxt;
+  logic [RUN_FRAME_W-1:0] cur_frame_r, cur_frame_nxt;
+  logic [SYM_W-1:0] cur_sym_r, cur_sym_nxt;
+  logic level_err_r, level_err_nxt;
+  logic live_r, live_nxt;
+  logic error_r, error_nxt;
+  logic enable_r;
+
+  logic [31:0] low_half_r;
+  logic wr_en_r;
+  logic [SLOT_W-1:0] wr_slot_r;
+  logic [ROW_W-1:0] wr_row_r;
+  logic [WORD_W-1:0] wr_data_r;
+
+  // Stream acceptance
+  logic enable_rise;
+  logic any_taken;
+  logic idle;
+  logic storing;
+  logic can_store;
+  logic accept;
+  logic flush;
+  logic storing_beat;
+  logic [BEAT_CNT_W-1:0] beat_index;
+  lh_ref_sc_t sc_low, sc_high;
+  logic [31:0] beat_clean;
+  logic beat_level_err;
+  logic beat_live;
+
+  assign enable_rise = i_enable && !enable_r;
+
+  always_comb begin
+    any_taken = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (state_r[slot] == SLOT_TAKEN) any_taken = 1'b1;
+    end
+  end
+
+  // A taken slot also holds off idle, so a late reference at the end of a run
+  // is not dropped in the gap between one take and the next need.
+  assign idle = !i_enable && !i_framer_running && !i_need_valid && !any_taken;
+  assign storing = started_r || armed_r;
+  assign can_store = in_packet_r || (state_r[fill_ptr_r] == SLOT_FREE);
+
+  always_comb begin
+    o_ref_tready = 1'b0;
+    if (i_rst_n && !enable_rise && !i_abort) begin
+      o_ref_tready = idle || !storing || can_store;
+    end
+  end
+
+  assign accept = i_ref_tvalid && o_ref_tready;
+  assign flush = enable_rise || i_abort || idle;
+  assign storing_beat = !flush && (started_r || (armed_r && i_ref_tuser));
+  assign beat_index = (!in_packet_r || i_ref_tuser) ? '0 : beat_r + 1'b1;
+  assign sc_low = i_ref_tdata[15:0];
+  assign sc_high = i_ref_tdata[31:16];
+  assign beat_clean = {clean_subcarrier(sc_high), clean_subcarrier(sc_low)};
+  assign beat_level_err = level_error(sc_low) || level_error(sc_high);
+  assign beat_live = (beat_clean[15:0] != '0) || (beat_clean[31:16] != '0);
+
+  // Pairing with the scheduler
+  logic head_ready;
+  pos_order_e head_order;
+  pos_order_e stream_order;
+
+  assign head_ready = (state_r[head_ptr_r] == SLOT_READY);
+  assign head_order = compare_pos(
+      slot_frame_r[head_ptr_r], slot_sym_r[head_ptr_r], i_need_frame, i_need_sym
+  );
+  assign stream_order = compare_pos(cur_frame_r, cur_sym_r, i_need_frame, i_need_sym);
+
+  always_comb begin
+    o_ref_ready = 1'b0;
+    o_ref_lost  = 1'b0;
+    if (i_need_valid && !enable_rise && !i_abort) begin
+      if (head_ready) begin
+        o_ref_ready = (head_order == POS_SAME);
+        o_ref_lost  = (head_order == POS_AFTER);
+      end else if (!started_r) begin
+        o_ref_lost = !armed_r;
+      end else if (in_packet_r) begin
+        o_ref_lost = (stream_order == POS_AFTER);
+      end else begin
+        o_ref_lost = (stream_order != POS_BEFORE);
+      end
+    end
+  end
+
+  assign o_take_slot = head_ptr_r;
+  assign o_slot_live = slot_live_r;
+
+  // Slot and packet state
+  always_comb begin
+    logic packet_end;
+    logic packet_good;
+    logic start_packet;
+
+    state_nxt = state_r;
+    slot_frame_nxt = slot_frame_r;
+    slot_sym_nxt = slot_sym_r;
+    slot_live_nxt = slot_live_r;
+    fill_ptr_nxt = fill_ptr_r;
+    head_ptr_nxt = head_ptr_r;
+    armed_nxt = armed_r;
+    started_nxt = started_r;
+    in_packet_nxt = in_packet_r;
+    beat_nxt = beat_r;
+    cur_frame_nxt = cur_frame_r;
+    cur_sym_nxt = cur_sym_r;
+    level_err_nxt = level_err_r;
+    live_nxt = live_r;
+    error_nxt = 1'b0;
+    packet_end = 1'b0;
+    packet_good = 1'b0;
+    start_packet = 1'b0;
+
+    // Datapath done with a slot
+    if (i_free) state_nxt[i_free_slot] = SLOT_FREE;
+
+    // Scheduler takes or passes the head
+    if (i_ref_take) begin
+      state_nxt[head_ptr_r] = SLOT_TAKEN;
+      head_ptr_nxt = head_ptr_r + 1'b1;
+    end else if (i_need_valid && head_ready && head_order == POS_BEFORE) begin
+      state_nxt[head_ptr_r] = SLOT_FREE;
+      head_ptr_nxt = head_ptr_r + 1'b1;
+    end
+
+    if (flush) begin
+      // Untaken slots go, and so does a packet in progress
+      if (enable_rise || i_abort) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (state_r[slot] == SLOT_READY || state_r[slot] == SLOT_FILLING) begin
+            state_nxt[slot] = SLOT_FREE;
+          end
+        end
+        head_ptr_nxt = fill_ptr_r;
+      end else if (in_packet_r) begin
+        state_nxt[fill_ptr_r] = SLOT_FREE;
+      end
+      armed_nxt = enable_rise;
+      started_nxt = 1'b0;
+      in_packet_nxt = 1'b0;
+    end else if (accept && storing_beat) begin
+      // A TUSER inside a packet cuts it short
+      if (in_packet_r && i_ref_tuser) begin
+        state_nxt[fill_ptr_r] = SLOT_FREE;
+        error_nxt = 1'b1;
+      end
+
+      start_packet = !in_packet_r || i_ref_tuser;
+      if (start_packet) begin
+        if (i_ref_tuser) begin
+          cur_frame_nxt = started_r ? cur_frame_r + 1'b1 : '0;
+          cur_sym_nxt   = '0;
+        end else begin
+          cur_sym_nxt = cur_sym_r + 1'b1;
+        end
+        state_nxt[fill_ptr_r] = SLOT_FILLING;
+        slot_frame_nxt[fill_ptr_r] = cur_frame_nxt;
+        slot_sym_nxt[fill_ptr_r] = cur_sym_nxt;
+        armed_nxt = 1'b0;
+        started_nxt = 1'b1;
+        in_packet_nxt = 1'b1;
+        level_err_nxt = beat_level_err;
+        live_nxt = beat_live;
+      end else begin
+        level_err_nxt = level_err_r || beat_level_err;
+        live_nxt = live_r || beat_live;
+      end
+
+      beat_nxt = beat_index;
+      if (i_ref_tlast || beat_index == BEAT_CNT_W'(FFT_N / 2 - 1)) begin
+        packet_end  = 1'b1;
+        packet_good = i_ref_tlast && beat_index == BEAT_CNT_W'(FFT_N / 2 - 1);
+      end
+
+      if (packet_end) begin
+        in_packet_nxt = 1'b0;
+        if (packet_good) begin
+          state_nxt[fill_ptr_r] = SLOT_READY;
+          slot_live_nxt[fill_ptr_r] = live_nxt;
+          fill_ptr_nxt = fill_ptr_r + 1'b1;
+          if (level_err_nxt) error_nxt = 1'b1;
+        end else begin
+          state_nxt[fill_ptr_r] = SLOT_FREE;
+          error_nxt = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= {SLOTS{SLOT_FREE}};
+      fill_ptr_r <= '0;
+      head_ptr_r <= '0;
+      armed_r <= 1'b0;
+      started_r <= 1'b0;
+      in_packet_r <= 1'b0;
+      beat_r <= '0;
+      cur_frame_r <= '0;
+      cur_sym_r <= '0;
+      level_err_r <= 1'b0;
+      live_r <= 1'b0;
+      error_r <= 1'b0;
+      enable_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      fill_ptr_r <= fill_ptr_nxt;
+      head_ptr_r <= head_ptr_nxt;
+      armed_r <= armed_nxt;
+      started_r <= started_nxt;
+      in_packet_r <= in_packet_nxt;
+      beat_r <= beat_nxt;
+      cur_frame_r <= cur_frame_nxt;
+      cur_sym_r <= cur_sym_nxt;
+      level_err_r <= level_err_nxt;
+      live_r <= live_nxt;
+      error_r <= error_nxt;
+      enable_r <= i_enable;
+    end
+  end
+
+  // Slot tags are only read while the slot holds a packet
+  always_ff @(posedge i_clk) begin
+    slot_frame_r <= slot_frame_nxt;
+    slot_sym_r   <= slot_sym_nxt;
+    slot_live_r  <= slot_live_nxt;
+  end
+
+  assign o_ref_error = error_r;
+
+  // Two beats make one RAM word of four bins
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_en_r <= 1'b0;
+    end else begin
+      wr_en_r <= accept && storing_beat && beat_index[0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept && !beat_index[0]) low_half_r <= beat_clean;
+    wr_slot_r <= fill_ptr_r;
+    wr_row_r  <= ROW_W'(beat_index >> 1);
+    wr_data_r <= {beat_clean, low_half_r};
+  end
+
+  // Slot RAMs
+  logic [SLOTS-1:0][WORD_W-1:0] slot_rdata;
+  logic [SLOT_W-1:0] rd_slot_r;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    logic write_here;
+    logic read_here;
+    assign write_here = wr_en_r && (wr_slot_r == SLOT_W'(slot));
+    assign read_here  = i_rd_en && (i_rd_slot == SLOT_W'(slot));
+
+    lh_ram_sp #(
+        .DEPTH(ROWS),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_ce   (write_here || read_here),
+        .i_we   (write_here),
+        .i_addr (write_here ? wr_row_r : i_rd_row),
+        .i_wdata(wr_data_r),
+        .o_rdata(slot_rdata[slot])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_en) rd_slot_r <= i_rd_slot;
+  end
+
+  assign o_rd_data = slot_rdata[rd_slot_r];
+
+`ifndef SYNTHESIS
+  // Stream handshake
+  a_tready_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_ref_tready);
+
+  // Pairing
+  a_take_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_take |-> o_ref_ready);
+  a_ready_lost_exclusive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_ref_ready && o_ref_lost));
+
+  // A slot is read only while taken and written only while filling
+  a_read_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_en |-> state_r[i_rd_slot] == SLOT_TAKEN);
+  a_free_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_free |-> state_r[i_free_slot] == SLOT_TAKEN);
+  a_no_port_clash :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_en_r && i_rd_en |-> wr_slot_r != i_rd_slot);
+  a_start_on_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && storing_beat && !in_packet_r |-> state_r[fill_ptr_r] == SLOT_FREE);
+`endif
+
+endmodule
