@@ -207,7 +207,9 @@ up to and including the next ``TLAST``, and each packet is one reference
 symbol. A packet of any length other than 512 beats (``TLAST`` early, or
 missing on the 512th beat, in which case the packet runs on to the next
 ``TLAST``) is a reference error: it is discarded and counted once in
-``REF_ERRORS``, and the received symbol it belonged to is dropped.
+``REF_ERRORS``, and the received symbol it belonged to is dropped. A
+``TUSER`` in the middle of a packet cuts that packet short (a reference error)
+and starts the new frame with its beat.
 
 The scale code is needed because a bare level does not identify the
 constellation: level (1, 1) is a QPSK point at 1/sqrt(2) and an inner 256-QAM
@@ -612,14 +614,24 @@ without its ``1 / NM`` factor, summed over the four channels.
 Divider and corner turn
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The divider keeps at least 18 significant bits through its products and
-records the largest component of each block, so the IFFT entry shift again
-places it at half scale. The block exponent carries the FFT exponent and the
-scale of the reciprocal, scale register and coefficient. The corner turn
-rounds each kept bin to 16 bits and records the exponent per symbol and channel.
-On the read side each sample is shifted right, with rounding, by the frame
-exponent minus its own exponent, so every sample of the frame shares one
-exponent, which the Doppler engine folds into the binary32 cells.
+The divider works in floating point per bin. The reciprocal table holds an
+18-bit mantissa and an exponent for each level pair, the product of scale
+register and coefficient is normalised to 18 bits, and the products with the
+FFT output and ``conj(L)`` are exact. Each bin is stored in the frequency
+buffer as two 18-bit mantissas with a shared exponent, the larger magnitude
+in ``[2^15, 2^16]``. When the engine reads the block back, each bin is shifted
+with rounding to the exponent of the largest bin of the block, so the largest
+component enters the IFFT at half scale and weak bins keep their precision
+until that point. The rounding error of a read is at most 1.5 LSB per
+component. The corner turn divides each kept bin by 4 with rounding, saturates it to 16
+bits (only values of 131070 and above reach the limit) and records the block
+exponent plus 2 per symbol and channel. On the read side each sample is shifted
+right, with rounding, by the frame exponent minus its own exponent (a shift of
+17 or more gives zero), so every sample of the frame shares one exponent. The
+clutter mean is the exact 25-bit sum times ``round(2^25 / N)`` from a constant
+table, rounded, where ``N`` is the number of processed symbols of the channel.
+The Doppler engine grows its words by one bit per stage, sums the power of the
+four channels exactly, and folds the frame exponent into the binary32 cells.
 
 Error budget
 ~~~~~~~~~~~~

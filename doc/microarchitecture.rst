@@ -206,6 +206,17 @@ corner-turn samples             16-bit I and Q, rounded from 18 bits with
 Doppler input                   18-bit I and Q, all samples of a frame at the
                                 frame exponent (the largest valid exponent of
                                 the frame)
+Doppler window output           20-bit I and Q with two fraction bits (a
+                                quarter of an input LSB), exact when the
+                                window is disabled
+Doppler FFT stages              each butterfly grows the word by one bit and
+                                nothing is scaled, so nine stages take the
+                                21-bit entry to a 30-bit output that cannot
+                                overflow. Twiddles are those of the engine,
+                                and products are rounded to the stage width
+Doppler power and channel sum   exact unsigned sum of ``I**2 + Q**2`` over the
+                                four channels, 62 bits, worth
+                                ``2**(2 * frame_exp - 4)`` per unit
 map cells                       IEEE-754 binary32, round to nearest even
 ==============================  ===============================================
 

@@ -1,0 +1,513 @@
+// Doppler engine: slow-time window, Doppler FFT, power, channel sum, binary32
+//
+// Each frame record is passed on first, then every range bin arrives as four
+// channels of M slow-time samples. Samples are windowed, transformed at one
+// sample per advance and squared, the four channels are summed per Doppler
+// bin, and each finished row leaves as binary32 cells in natural Doppler
+// order. The FFT, window and accumulator pipeline sits on the gated clock and
+// advances only when a sample (or, after the last one, a flush slot) is there
+// and the accumulator bank it heads for is free.
+module lh_doppler
+  import lh_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_test_en,
+
+    input  logic         i_frame_valid,
+    output logic         o_frame_ready,
+    input  lh_be_frame_t i_frame,
+
+    input  logic        i_in_valid,
+    output logic        o_in_ready,
+    input  lh_cplx_t    i_in_data,
+    input  lh_dop_tag_t i_in_tag,
+
+    input lh_ctx_cfg_t [NUM_CTX-1:0] i_ctx_cfg,
+
+    input  logic               i_tbl_valid,
+    input  lh_tbl_req_t        i_tbl_req,
+    output logic               o_tbl_ready,
+    output logic        [15:0] o_tbl_rdata,
+
+    output logic         o_frame_valid,
+    input  logic         i_frame_ready,
+    output lh_be_frame_t o_frame,
+
+    output logic                      o_cell_valid,
+    input  logic                      i_cell_ready,
+    output logic         [CELL_W-1:0] o_cell_data,
+    output lh_cell_tag_t              o_cell_tag,
+
+    output logic o_gate_req,
+    input  logic i_gate_en,
+    output logic o_busy
+);
+
+  localparam int COUNT_W = 20;
+  localparam int KEEP_FRAC_W = 2;
+  localparam int ENTRY_W = DATA_W + KEEP_FRAC_W;
+  localparam int FFT_IN_W = ENTRY_W + 1;
+  localparam int FFT_OUT_W = FFT_IN_W + 9;
+  localparam int ACC_W = 2 * FFT_OUT_W + 2;
+  localparam int EXP2_W = EXP_W + 2;
+  localparam int WIN_DEPTH = 2 * M_MAX;
+  localparam int WIN_AW = $clog2(WIN_DEPTH);
+  localparam int SLOW_W = $clog2(M_MAX);
+  localparam int WIN_FRAC_W = 16;
+  localparam int DROP_W = WIN_FRAC_W - KEEP_FRAC_W;
+  localparam int WPROD_W = DATA_W + WIN_W + 1;
+  localparam int CELL_TAG_W = $bits(lh_cell_tag_t);
+  localparam int OUT_DEPTH = 8;
+  localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_RECORD,
+    ST_RUN
+  } state_e;
+
+  // Frame state
+  state_e state_r;
+  lh_be_frame_t frame_r;
+  logic win_en_r;
+  logic win_bank_r;
+  logic gen_r;
+  logic [COUNT_W-1:0] count_r;
+  logic acc_done_r;
+  logic [COUNT_W-1:0] total;
+  logic in_done;
+  logic stall;
+  logic acc_done;
+  logic take;
+  logic flush;
+  logic adv;
+  logic last_cell_out;
+  logic cfg_win_en;
+  logic cfg_win_bank;
+
+  always_comb begin
+    case (frame_r.flen)
+      FLEN_128: total = COUNT_W'(1 << 17);
+      FLEN_256: total = COUNT_W'(1 << 18);
+      default:  total = COUNT_W'(1 << 19);
+    endcase
+  end
+
+  always_comb begin
+    cfg_win_en   = 1'b0;
+    cfg_win_bank = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (i_frame.ctx == CTX_W'(c)) begin
+        cfg_win_en   = i_ctx_cfg[c].win_en;
+        cfg_win_bank = i_ctx_cfg[c].win_bank;
+      end
+    end
+  end
+
+  assign in_done = (count_r >= total);
+
+  assign o_frame_ready = i_rst_n && (state_r == ST_IDLE);
+  assign o_frame_valid = (state_r == ST_RECORD);
+  assign o_frame = frame_r;
+  assign o_busy = (state_r != ST_IDLE);
+
+  assign o_in_ready = i_rst_n && (state_r == ST_RUN) && !in_done && !stall;
+  assign take = i_in_valid && o_in_ready;
+  assign flush = (state_r == ST_RUN) && in_done && !acc_done_r && !stall;
+  assign adv = take || flush;
+  assign o_gate_req = adv;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      gen_r <= 1'b0;
+      count_r <= '0;
+      acc_done_r <= 1'b0;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          if (i_frame_valid) state_r <= ST_RECORD;
+        end
+        ST_RECORD: begin
+          if (i_frame_ready) begin
+            state_r <= frame_r.headers_only ? ST_IDLE : ST_RUN;
+            gen_r <= gen_r ^ !frame_r.headers_only;
+            count_r <= '0;
+            acc_done_r <= 1'b0;
+          end
+        end
+        default: begin
+          if (adv) count_r <= count_r + 1'b1;
+          if (acc_done) acc_done_r <= 1'b1;
+          if (last_cell_out) state_r <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_frame_ready && i_frame_valid) begin
+      frame_r <= i_frame;
+      win_en_r <= cfg_win_en;
+      win_bank_r <= cfg_win_bank;
+    end
+  end
+
+  // Clock gate
+  logic gclk;
+
+  lh_clock_gate u_gate (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_en     (i_gate_en),
+      .i_test_en(i_test_en),
+      .o_gclk   (gclk)
+  );
+
+  // Window RAM and table port
+  logic win_read;
+  logic tbl_issue;
+  logic tbl_done_r;
+  logic tbl_read_r;
+  logic [15:0] tbl_hold_r;
+  logic win_fresh_r;
+  logic [WIN_W-1:0] win_hold_r;
+  logic [WIN_W-1:0] win_value;
+  logic [WIN_W-1:0] win_rdata;
+  logic [WIN_AW-1:0] win_addr;
+  logic [SLOW_W-1:0] slow_mask;
+
+  assign win_read  = take && win_en_r;
+  assign tbl_issue = i_rst_n && i_tbl_valid && !win_read && !tbl_done_r;
+
+  always_comb begin
+    case (frame_r.flen)
+      FLEN_128: slow_mask = SLOW_W'(127);
+      FLEN_256: slow_mask = SLOW_W'(255);
+      default:  slow_mask = SLOW_W'(511);
+    endcase
+  end
+
+  assign win_addr = win_read ? {win_bank_r, count_r[SLOW_W-1:0] & slow_mask}
+                             : {i_tbl_req.bank, i_tbl_req.index[SLOW_W-1:0]};
+
+  lh_ram_sp #(
+      .DEPTH(WIN_DEPTH),
+      .WIDTH(WIN_W)
+  ) u_window (
+      .i_clk  (i_clk),
+      .i_ce   (win_read || tbl_issue),
+      .i_we   (tbl_issue && i_tbl_req.write),
+      .i_addr (win_addr),
+      .i_wdata(i_tbl_req.wdata),
+      .o_rdata(win_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_done_r  <= 1'b0;
+      tbl_read_r  <= 1'b0;
+      win_fresh_r <= 1'b0;
+    end else begin
+      tbl_done_r  <= tbl_issue;
+      tbl_read_r  <= tbl_issue && !i_tbl_req.write;
+      win_fresh_r <= win_read;
+    end
+  end
+
+  // A table read may replace the RAM output between two advances, so the
+  // window word is kept here until the pipeline takes it.
+  always_ff @(posedge i_clk) begin
+    if (win_fresh_r) win_hold_r <= win_rdata;
+    if (tbl_read_r) tbl_hold_r <= win_rdata;
+  end
+
+  assign win_value   = win_fresh_r ? win_rdata : win_hold_r;
+  assign o_tbl_ready = i_rst_n && tbl_done_r;
+  assign o_tbl_rdata = tbl_read_r ? win_rdata : tbl_hold_r;
+
+  // Input slot
+  logic signed [DATA_W-1:0] s0_re_r;
+  logic signed [DATA_W-1:0] s0_im_r;
+  logic s0_windowed_r;
+  logic [COUNT_W-1:0] s0_count_r;
+  logic s0_gen_r;
+
+  always_ff @(posedge gclk) begin
+    if (adv) begin
+      s0_re_r <= take ? i_in_data.i : '0;
+      s0_im_r <= take ? i_in_data.q : '0;
+      s0_windowed_r <= win_en_r;
+      s0_count_r <= count_r;
+    end
+  end
+
+  // Window products
+  logic signed [WPROD_W-1:0] s1_re_r;
+  logic signed [WPROD_W-1:0] s1_im_r;
+  logic signed [DATA_W-1:0] s1_raw_re_r;
+  logic signed [DATA_W-1:0] s1_raw_im_r;
+  logic s1_windowed_r;
+  logic [COUNT_W-1:0] s1_count_r;
+  logic s1_gen_r;
+  logic signed [WIN_W:0] weight;
+
+  assign weight = {1'b0, win_value};
+
+  always_ff @(posedge gclk) begin
+    if (adv) begin
+      s1_re_r <= s0_re_r * weight;
+      s1_im_r <= s0_im_r * weight;
+      s1_raw_re_r <= s0_re_r;
+      s1_raw_im_r <= s0_im_r;
+      s1_windowed_r <= s0_windowed_r;
+      s1_count_r <= s0_count_r;
+    end
+  end
+
+  // Window rounding to a quarter LSB, ties to even, and a disabled window
+  // passes the sample exactly
+  function automatic logic signed [ENTRY_W-1:0] round_even(input logic signed [WPROD_W-1:0] value);
+    logic signed [WPROD_W-DROP_W-1:0] whole;
+    whole = value[WPROD_W-1:DROP_W];
+    if (value[DROP_W-1] && ((|value[DROP_W-2:0]) || whole[0])) whole = whole + 1'b1;
+    return ENTRY_W'(whole);
+  endfunction
+
+  logic signed [ENTRY_W-1:0] entry_re;
+  logic signed [ENTRY_W-1:0] entry_im;
+  logic signed [FFT_IN_W-1:0] s2_re_r;
+  logic signed [FFT_IN_W-1:0] s2_im_r;
+  logic [COUNT_W-1:0] s2_count_r;
+  logic s2_gen_r;
+
+  always_comb begin
+    if (s1_windowed_r) begin
+      entry_re = round_even(s1_re_r);
+      entry_im = round_even(s1_im_r);
+    end else begin
+      entry_re = {s1_raw_re_r, KEEP_FRAC_W'(0)};
+      entry_im = {s1_raw_im_r, KEEP_FRAC_W'(0)};
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (adv) begin
+      s2_re_r <= FFT_IN_W'(entry_re);
+      s2_im_r <= FFT_IN_W'(entry_im);
+      s2_count_r <= s1_count_r;
+    end
+  end
+
+  always_ff @(posedge gclk) begin
+    if (!i_rst_n) begin
+      s0_gen_r <= 1'b0;
+      s1_gen_r <= 1'b0;
+      s2_gen_r <= 1'b0;
+    end else if (adv) begin
+      s0_gen_r <= gen_r;
+      s1_gen_r <= s0_gen_r;
+      s2_gen_r <= s1_gen_r;
+    end
+  end
+
+  // Transform
+  logic signed [FFT_OUT_W-1:0] fft_re;
+  logic signed [FFT_OUT_W-1:0] fft_im;
+  logic [COUNT_W-1:0] fft_count;
+  logic fft_gen;
+
+  lh_doppler_fft #(
+      .IN_W   (FFT_IN_W),
+      .COUNT_W(COUNT_W)
+  ) u_fft (
+      .i_clk  (gclk),
+      .i_rst_n(i_rst_n),
+      .i_adv  (adv),
+      .i_flen (frame_r.flen),
+      .i_re   (s2_re_r),
+      .i_im   (s2_im_r),
+      .i_count(s2_count_r),
+      .i_gen  (s2_gen_r),
+      .o_re   (fft_re),
+      .o_im   (fft_im),
+      .o_count(fft_count),
+      .o_gen  (fft_gen)
+  );
+
+  // Power and channel sum
+  logic rd_credit;
+  logic rd_issue;
+  logic rd_valid;
+  logic [ACC_W-1:0] rd_value;
+  lh_cell_tag_t rd_tag;
+
+  assign rd_tag.ctx = frame_r.ctx;
+
+  lh_doppler_acc #(
+      .IN_W   (FFT_OUT_W),
+      .COUNT_W(COUNT_W),
+      .ACC_W  (ACC_W)
+  ) u_acc (
+      .i_clk          (i_clk),
+      .i_gclk         (gclk),
+      .i_rst_n        (i_rst_n),
+      .i_adv          (adv),
+      .i_flen         (frame_r.flen),
+      .i_gen          (gen_r),
+      .i_re           (fft_re),
+      .i_im           (fft_im),
+      .i_count        (fft_count),
+      .i_slot_gen     (fft_gen),
+      .o_stall        (stall),
+      .o_done         (acc_done),
+      .i_rd_credit    (rd_credit),
+      .o_rd_issue     (rd_issue),
+      .o_rd_valid     (rd_valid),
+      .o_rd_value     (rd_value),
+      .o_rd_bin       (rd_tag.bin),
+      .o_rd_doppler   (rd_tag.doppler),
+      .o_rd_row_last  (rd_tag.row_last),
+      .o_rd_frame_last(rd_tag.frame_last)
+  );
+
+  // Binary32 conversion
+  logic cell_valid;
+  logic [CELL_W-1:0] cell_data;
+  logic [CELL_TAG_W-1:0] cell_tag;
+  logic signed [EXP2_W-1:0] scale;
+
+  // The power carries the two kept fraction bits of I and Q, so it is worth
+  // 2^(2 * frame_exp - 4) per unit
+  assign scale = (EXP2_W'(frame_r.frame_exp) <<< 1) - EXP2_W'(2 * KEEP_FRAC_W);
+
+  lh_doppler_float #(
+      .VALUE_W(ACC_W),
+      .EXP2_W (EXP2_W),
+      .TAG_W  (CELL_TAG_W)
+  ) u_float (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rd_valid),
+      .i_value(rd_value),
+      .i_scale(scale),
+      .i_tag  (rd_tag),
+      .o_valid(cell_valid),
+      .o_data (cell_data),
+      .o_tag  (cell_tag)
+  );
+
+  // Cell queue. Reads are issued only while the queue and the conversion
+  // pipeline together hold fewer cells than the queue has room for.
+  logic [OUT_CW-1:0] pending_r;
+  logic out_empty;
+  logic out_full;
+  logic out_pop;
+  logic [OUT_CW-1:0] out_count;
+  logic [CELL_W+CELL_TAG_W-1:0] out_word;
+
+  assign rd_credit = (pending_r < OUT_CW'(OUT_DEPTH));
+  assign out_pop = o_cell_valid && i_cell_ready;
+  assign last_cell_out = out_pop && o_cell_tag.frame_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pending_r <= '0;
+    else pending_r <= pending_r + OUT_CW'(rd_issue) - OUT_CW'(out_pop);
+  end
+
+  lh_fifo #(
+      .WIDTH(CELL_W + CELL_TAG_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (cell_valid),
+      .i_wdata({cell_tag, cell_data}),
+      .i_pop  (out_pop),
+      .o_rdata(out_word),
+      .o_empty(out_empty),
+      .o_full (out_full),
+      .o_count(out_count)
+  );
+
+  assign o_cell_valid = !out_empty;
+  assign o_cell_data  = out_word[CELL_W-1:0];
+  assign o_cell_tag   = out_word[CELL_W+:CELL_TAG_W];
+
+`ifndef SYNTHESIS
+  logic [SLOW_W-1:0] slow_index;
+  logic [RANGE_W-1:0] expected_bin;
+  logic [CH_W-1:0] expected_ch;
+  logic [SLOW_W-1:0] slow_last;
+
+  always_comb begin
+    case (frame_r.flen)
+      FLEN_128: begin
+        slow_index = SLOW_W'(count_r[6:0]);
+        expected_ch = count_r[8:7];
+        expected_bin = count_r[16:9];
+        slow_last = SLOW_W'(127);
+      end
+      FLEN_256: begin
+        slow_index = SLOW_W'(count_r[7:0]);
+        expected_ch = count_r[9:8];
+        expected_bin = count_r[17:10];
+        slow_last = SLOW_W'(255);
+      end
+      default: begin
+        slow_index = count_r[8:0];
+        expected_ch = count_r[10:9];
+        expected_bin = count_r[18:11];
+        slow_last = SLOW_W'(511);
+      end
+    endcase
+  end
+
+  a_sample_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> i_in_tag.ctx == frame_r.ctx && i_in_tag.bin == expected_bin
+               && i_in_tag.ch == expected_ch && i_in_tag.first == (slow_index == '0)
+               && i_in_tag.last == (slow_index == slow_last))
+  else $error("lh_doppler: sample tag out of order");
+
+  a_record_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_frame_valid && o_frame_ready |-> i_frame.flen != 2'd3 && i_frame.ctx < CTX_W'(NUM_CTX))
+  else $error("lh_doppler: frame record with a reserved length or context");
+
+  a_frame_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_frame_valid && !i_frame_ready |=> o_frame_valid && $stable(
+      o_frame
+  ))
+  else $error("lh_doppler: frame record dropped before it was taken");
+
+  a_cell_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cell_valid && !i_cell_ready |=> o_cell_valid && $stable(
+      o_cell_data
+  ) && $stable(
+      o_cell_tag
+  ))
+  else $error("lh_doppler: cell dropped before it was taken");
+
+  a_gate_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adv |-> i_gate_en || i_test_en)
+  else $error("lh_doppler: advance with the gated clock stopped");
+
+  a_cells_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cell_valid |-> state_r == ST_RUN)
+  else $error("lh_doppler: cell outside a frame");
+
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cell_valid |-> !out_full && out_count <= pending_r)
+  else $error("lh_doppler: cell queue overflow");
+
+  a_table_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tbl_issue |=> i_tbl_valid && o_tbl_ready)
+  else $error("lh_doppler: table request withdrawn before it completed");
+`endif
+
+endmodule
