@@ -175,12 +175,14 @@ useful sample (the engine is behind), when its reference symbol can no longer
 arrive, or when an abort cuts it off before its transforms start. When the block
 is idle, ``SYM_FRAMED = SYM_DONE + SYM_DROPPED``.
 
-A processed symbol whose reference has no unmasked subcarrier is blank. A
-subcarrier is masked when it has zero power, a level error, a scale register
-of 0, or (with ``COEF_EN``) a coefficient of 0. It is counted as done but
-treated like a dropped symbol in the map: it contributes zero and is left out
-of the clutter mean, because a symbol without transmitted power carries no
-information about the scene.
+A channel of a processed symbol is blank when all its divided subcarriers are
+zero. This is always the case when the reference has no unmasked subcarrier,
+where a subcarrier is masked by zero power, a level error, a scale register of
+0, or (with ``COEF_EN``) a coefficient of 0. The symbol is counted as done, but
+a blank channel is treated like a dropped symbol in the map: it contributes
+zero and is left out of that channel's clutter mean and of the frame exponent,
+because a symbol without transmitted power carries no information about the
+scene.
 
 Reference stream
 ----------------

@@ -371,6 +371,8 @@ module lh_isac
       .o_busy           (xform_busy)
   );
 
+  // A framed symbol may still wait for its reference after the framer stops,
+  // so the divider keeps storing while any symbol is queued or in the engine
   lh_refdiv u_refdiv (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -381,7 +383,7 @@ module lh_isac
       .i_ref_tuser     (i_ref_tuser),
       .i_enable        (enable),
       .i_abort         (abort),
-      .i_framer_running(framer_running),
+      .i_framer_running(framer_running || sym_valid || xform_busy),
       .i_need_valid    (need_valid),
       .i_need_frame    (need_frame),
       .i_need_sym      (need_sym),

@@ -260,13 +260,15 @@ module lh_refdiv_fbuf
     end
   end
 
+  // A block with nothing left after masking (zero power, level errors, zero
+  // scales or coefficients) is blank, so it cannot raise the frame exponent
   always_ff @(posedge i_clk) begin
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (done_r && done_ch_r == CH_W'(ch)) begin
         shift_r[ch] <= entry_shift;
         exp_r[ch] <= done_exp_r + block_exp;
         block_exp_r[ch] <= block_exp;
-        blank_r[ch] <= done_blank_r;
+        blank_r[ch] <= done_blank_r || (block_peak == '0);
       end
     end
   end

@@ -227,7 +227,6 @@ module lh_xform_sched
       abort_r <= 1'b0;
       quiet_r <= '0;
       credits_r <= CREDIT_W'(STAGE_GROUPS);
-      o_ref_take <= 1'b0;
       o_tok_valid <= 1'b0;
     end else begin
       state_r <= state_nxt;
@@ -238,7 +237,6 @@ module lh_xform_sched
       if (!abort_r || i_abort || i_sym_valid || entry_valid_r) quiet_r <= '0;
       else quiet_r <= quiet_r + 1'b1;
       credits_r   <= credits_r - CREDIT_W'(take_credit) + CREDIT_W'(i_stage_credit);
-      o_ref_take  <= start_fft;
       o_tok_valid <= token_pass;
     end
   end
@@ -253,8 +251,9 @@ module lh_xform_sched
     end
   end
 
-  // Reference request
+  // Reference request, taken in the cycle the divider shows it ready
   assign o_need_valid = (state_r == ST_NEED) && !abort_r;
+  assign o_ref_take   = start_fft;
   assign o_need_frame = cur_r.tag.frame;
   assign o_need_sym   = cur_r.tag.sym;
 
