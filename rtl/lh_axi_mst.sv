@@ -109,8 +109,9 @@ module lh_axi_mst
     end
   end
 
-  assign o_axi_bready = bready_r;
-  assign o_axi_rready = rready_r;
+  // Readies drop in the first cycle of reset, not one cycle later
+  assign o_axi_bready = bready_r && i_rst_n;
+  assign o_axi_rready = rready_r && i_rst_n;
 
   // Write arbitration
   logic [CLIENT_W-1:0] last_grant_r;
@@ -401,7 +402,7 @@ module lh_axi_mst
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_arvalid |-> !ar_bad);
   a_reset_quiet :
   assert property (@(posedge i_clk)
-    !i_rst_n |=> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid
+    !i_rst_n |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid
       && !o_axi_bready && !o_axi_rready);
 
   // Client rules

@@ -20,7 +20,7 @@ module lh_axi_mst_skid #(
 
   assign out_free = !out_valid_r || i_ready;
   assign o_ready  = !skid_valid_r;
-  assign o_valid  = out_valid_r;
+  assign o_valid  = out_valid_r && i_rst_n;
   assign o_data   = out_data_r;
 
   always_ff @(posedge i_clk) begin
