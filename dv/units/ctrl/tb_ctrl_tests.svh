@@ -1,0 +1,1132 @@
+// Stimulus and directed checks of tb_ctrl
+
+localparam logic [3:0] STRB_ALL = 4'b1111;
+
+// Every input is driven one time unit after the rising edge
+task automatic tick(int n = 1);
+  repeat (n) begin
+    @(posedge clk);
+    #1;
+  end
+endtask
+
+task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                          input logic [31:0] data, input logic [3:0] strobe,
+                          output logic [31:0] rdata, output bit err);
+  int waits = 0;
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = write;
+  paddr = addr;
+  pwdata = write ? data : $urandom;
+  pstrb = write ? strobe : 4'b0000;
+  tick();
+  penable = 1'b1;
+  #1;
+  while (!pready) begin
+    tick();
+    #1;
+    waits++;
+    if (waits > 500) begin
+      fail($sformatf("APB access to %h never completed", addr));
+      break;
+    end
+  end
+  rdata = prdata;
+  err   = pslverr;
+  tick();
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+endtask
+
+task automatic apb_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data);
+  logic [31:0] rdata;
+  bit err;
+  apb_access(1, addr, data, STRB_ALL, rdata, err);
+  if (err) fail($sformatf("write %h to %h refused", data, addr));
+endtask
+
+task automatic apb_write_refused(logic [APB_ADDR_W-1:0] addr, logic [31:0] data,
+                                 logic [3:0] strobe = STRB_ALL);
+  logic [31:0] rdata;
+  bit err;
+  apb_access(1, addr, data, strobe, rdata, err);
+  if (!err) fail($sformatf("write %h to %h (strobe %b) accepted", data, addr, strobe));
+endtask
+
+task automatic apb_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+  bit err;
+  apb_access(0, addr, '0, '0, data, err);
+  if (err) fail($sformatf("read of %h refused", addr));
+endtask
+
+task automatic apb_read_refused(logic [APB_ADDR_W-1:0] addr);
+  logic [31:0] data;
+  bit err;
+  apb_access(0, addr, '0, '0, data, err);
+  if (!err) fail($sformatf("read of %h accepted", addr));
+endtask
+
+task automatic expect_read(logic [APB_ADDR_W-1:0] addr, logic [31:0] expected, string what);
+  logic [31:0] data;
+  apb_read(addr, data);
+  if (data !== expected) fail($sformatf("%s: %h reads %h expected %h", what, addr, data, expected));
+endtask
+
+task automatic do_reset(int cycles = 4);
+  rst_n = 1'b0;
+  psel = 1'b0;
+  penable = 1'b0;
+  tick(cycles);
+  rst_n = 1'b1;
+endtask
+
+// Framer side
+task automatic start_frame(output int ctx);
+  ctx = m_free() ? m_lowest_free() : -1;
+  frame_start = 1'b1;
+  frame_skipped = !m_free();
+  tick();
+  frame_start   = 1'b0;
+  frame_skipped = 1'b0;
+endtask
+
+task automatic end_frame(int ctx);
+  frame_end = 1'b1;
+  frame_end_ctx = CTX_W'(ctx);
+  tick();
+  frame_end = 1'b0;
+endtask
+
+longint unsigned last_header_cycle;
+
+// Acknowledge the headers of a context, the map header first
+task automatic finish_headers(int ctx, int gap = 0);
+  if (MAP_EXPORT_EN) begin
+    last_header_cycle = cycle;
+    map_hdr_done = 1'b1;
+    map_hdr_done_ctx = CTX_W'(ctx);
+    tick();
+    map_hdr_done = 1'b0;
+    tick(gap);
+  end
+  if (CFAR_EN) begin
+    last_header_cycle = cycle;
+    list_hdr_done = 1'b1;
+    list_hdr_done_ctx = CTX_W'(ctx);
+    tick();
+    list_hdr_done = 1'b0;
+  end
+endtask
+
+task automatic release_all();
+  for (int c = 0; c < NUM_CTX; c++) if (m_live[c]) finish_headers(c);
+  tick();
+endtask
+
+function automatic logic [31:0] frame_cfg_word(int flen, bit clutter, bit coef_en, bit coef_bank,
+                                               bit win_en, bit win_bank);
+  logic [31:0] w = '0;
+  w[FCFG_FLEN_LSB+:2] = 2'(flen);
+  w[FCFG_CLUTTER_EN] = clutter;
+  w[FCFG_COEF_EN] = coef_en;
+  w[FCFG_COEF_BANK] = coef_bank;
+  w[FCFG_WIN_EN] = win_en;
+  w[FCFG_WIN_BANK] = win_bank;
+  return w;
+endfunction
+
+localparam logic [31:0] CTRL_COMMIT_BIT = 32'(1) << CTRL_COMMIT;
+localparam logic [31:0] CTRL_ABORT_BIT = 32'(1) << CTRL_ABORT;
+localparam logic [31:0] CTRL_CLEAR_BIT = 32'(1) << CTRL_CYCLES_CLEAR;
+
+// Reset values of every register
+task automatic test_reset_values();
+  logic [31:0] data;
+  logic [APB_ADDR_W-1:0] counters[] = '{
+      REG_SYM_FRAMED,
+      REG_SYM_DONE,
+      REG_SYM_DROPPED,
+      REG_FRAMES_SKIPPED,
+      REG_REF_ERRORS,
+      REG_AXI_ERRORS,
+      REG_FRAME_SEQ,
+      REG_LATENCY_LAST,
+      REG_LATENCY_MAX,
+      REG_CYCLES_HI,
+      REG_XFORM_EN_LO,
+      REG_XFORM_EN_HI,
+      REG_DOPPLER_EN_LO,
+      REG_DOPPLER_EN_HI,
+      REG_CFAR_EN_LO,
+      REG_CFAR_EN_HI
+  };
+  logic [15:0] scales[NUM_SCALES] = '{
+      0,
+      1448,
+      3238,
+      6636,
+      13351,
+      26742,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0
+  };
+  expect_read(REG_ID, 32'h4C48_0100, "ID");
+  expect_read(REG_CTRL, 32'h0, "CTRL");
+  expect_read(REG_STATUS, 32'h1, "STATUS");
+  expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
+  expect_read(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE");
+  expect_read(REG_FRAME_CFG, 32'h2, "FRAME_CFG");
+  expect_read(REG_RANGE_START, 32'h0, "RANGE_START");
+  expect_read(REG_MARKER_OFFSET, 32'h0, "MARKER_OFFSET");
+  expect_read(REG_CP_COUNT, 32'd56, "CP_COUNT");
+  expect_read(REG_CG_CTRL, 32'h0, "CG_CTRL");
+  for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) expect_read(12'(a), 32'h0, "base");
+  expect_read(REG_CFAR_CFG, 32'h0, "CFAR_CFG");
+  expect_read(REG_CFAR_ALPHA, 32'h0, "CFAR_ALPHA");
+  expect_read(REG_CFAR_RANGE, 32'h0000_FF00, "CFAR_RANGE");
+  expect_read(REG_DET_CAP, 32'd256, "DET_CAP");
+  expect_read(REG_COEF_ADDR, 32'h0, "COEF_ADDR");
+  expect_read(REG_WIN_ADDR, 32'h0, "WIN_ADDR");
+  for (int i = 0; i < NUM_SCALES; i++) begin
+    expect_read(REG_SCALE_BASE + 12'(4 * i), 32'(scales[i]), "SCALE");
+  end
+  foreach (counters[i]) expect_read(counters[i], 32'h0, "counter");
+  for (int i = 0; i < CP_TABLE_DEPTH; i++) begin
+    expect_read(REG_CP_TABLE_BASE + 12'(4 * i), (i == 0) ? 32'd136 : 32'd72, "CP table");
+  end
+  apb_read(REG_CYCLES_LO, data);
+  if (data == 0 || data > 32'(cycle)) fail($sformatf("CYCLES_LO %0d after reset", data));
+endtask
+
+// Every read-write field takes random legal values
+task automatic test_read_write();
+  for (int n = 0; n < 12; n++) begin
+    logic [31:0] r = $urandom;
+    apb_write(REG_CTRL, r & 32'h1);
+    apb_write(REG_IRQ_ENABLE, $urandom);
+    apb_write(REG_IRQ_STATUS, $urandom);
+    apb_write(REG_FRAME_CFG, {r[31:2], 2'($urandom_range(2))});
+    apb_write(REG_RANGE_START, {r[31:10], 10'($urandom_range(768))});
+    apb_write(REG_MARKER_OFFSET, $urandom);
+    apb_write(REG_CP_COUNT, {r[31:7], 7'($urandom_range(64, 1))});
+    apb_write(REG_CG_CTRL, $urandom);
+    for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) apb_write(12'(a), $urandom);
+    apb_write(REG_CFAR_CFG, $urandom);
+    apb_write(REG_CFAR_ALPHA, $urandom);
+    apb_write(REG_CFAR_RANGE, $urandom);
+    apb_write(REG_DET_CAP, {r[31:11], 11'($urandom_range(1024, 1))});
+    apb_write(REG_COEF_ADDR, $urandom);
+    apb_write(REG_WIN_ADDR, $urandom);
+    apb_write(REG_SCALE_BASE + 12'(4 * $urandom_range(15)), $urandom);
+    apb_write(REG_CP_TABLE_BASE + 12'(4 * $urandom_range(63)), $urandom);
+    for (int a = 0; a < 12'h210; a += 4) begin
+      logic [31:0] data;
+      if (reg_lookup(12'(a)).kind inside {K_NONE, K_COEF_DATA, K_WIN_DATA}) continue;
+      apb_read(12'(a), data);
+    end
+  end
+
+  // Field masks, checked directly
+  apb_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  expect_read(REG_IRQ_ENABLE, 32'h3F, "IRQ_ENABLE mask");
+  apb_write(REG_FRAME_CFG, 32'hFFFF_FFFE);
+  expect_read(REG_FRAME_CFG, 32'h3312, "FRAME_CFG mask");
+  apb_write(REG_CT_BASE_LO, 32'hFFFF_FFFF);
+  expect_read(REG_CT_BASE_LO, 32'hFFFF_F000, "CT_BASE_LO mask");
+  apb_write(REG_CT_BASE_HI, 32'hFFFF_FFFF);
+  expect_read(REG_CT_BASE_HI, 32'hFF, "CT_BASE_HI mask");
+  if (ct_base !== 40'hFF_FFFF_F000) fail("o_ct_base does not follow the registers");
+  apb_write(REG_CFAR_CFG, 32'hFFFF_FFFF);
+  expect_read(REG_CFAR_CFG, 32'hF1, "CFAR_CFG mask");
+  apb_write(REG_COEF_ADDR, 32'hFFFF_FFFF);
+  expect_read(REG_COEF_ADDR, 32'h0001_03FF, "COEF_ADDR mask");
+  apb_write(REG_WIN_ADDR, 32'hFFFF_FFFF);
+  expect_read(REG_WIN_ADDR, 32'h0001_01FF, "WIN_ADDR mask");
+  apb_write(REG_CP_TABLE_BASE + 12'h0FC, 32'hFFFF_FF5A);
+  expect_read(REG_CP_TABLE_BASE + 12'h0FC, 32'h5A, "CP table mask");
+  if (cp_table[63] !== 8'h5A) fail("o_cp_table[63] does not follow the register");
+  apb_write(REG_CTRL, 32'hFFFF_FFF1);
+  expect_read(REG_CTRL, 32'h1, "CTRL enable");
+  if (!enable) fail("o_enable low after ENABLE was set");
+endtask
+
+// Every refusal, each followed by a read that shows nothing changed
+task automatic test_refusals();
+  logic [APB_ADDR_W-1:0] unmapped[] = '{
+      12'h028,
+      12'h02C,
+      12'h048,
+      12'h04C,
+      12'h070,
+      12'h07C,
+      12'h0E4,
+      12'h208,
+      12'h2FC,
+      12'hFFC,
+      12'h006,
+      12'h001
+  };
+  logic [APB_ADDR_W-1:0] read_only[] = '{
+      REG_ID,
+      REG_STATUS,
+      REG_SYM_FRAMED,
+      REG_SYM_DONE,
+      REG_SYM_DROPPED,
+      REG_FRAMES_SKIPPED,
+      REG_REF_ERRORS,
+      REG_AXI_ERRORS,
+      REG_FRAME_SEQ,
+      REG_LATENCY_LAST,
+      REG_LATENCY_MAX,
+      REG_CYCLES_LO,
+      REG_CYCLES_HI,
+      REG_XFORM_EN_LO,
+      REG_XFORM_EN_HI,
+      REG_DOPPLER_EN_LO,
+      REG_DOPPLER_EN_HI,
+      REG_CFAR_EN_LO,
+      REG_CFAR_EN_HI
+  };
+  logic [APB_ADDR_W-1:0] strobed[] = '{
+      REG_CTRL,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_FRAME_CFG,
+      REG_RANGE_START,
+      REG_MARKER_OFFSET,
+      REG_CP_COUNT,
+      REG_CG_CTRL,
+      REG_CT_BASE_LO,
+      REG_LIST_BASE_HI,
+      REG_CFAR_ALPHA,
+      REG_DET_CAP,
+      REG_COEF_ADDR,
+      REG_COEF_DATA,
+      REG_WIN_DATA,
+      REG_SCALE_BASE + 12'h01C,
+      REG_CP_TABLE_BASE + 12'h080
+  };
+  logic [31:0] data;
+  int ctx;
+
+  // Partial strobes
+  apb_write(REG_IRQ_ENABLE, 32'h15);
+  foreach (strobed[i]) begin
+    for (int s = 0; s < 15; s++) apb_write_refused(strobed[i], 32'h0000_002A, 4'(s));
+  end
+  expect_read(REG_IRQ_ENABLE, 32'h15, "IRQ_ENABLE after partial writes");
+  expect_read(REG_COEF_ADDR, 32'h0, "COEF_ADDR after partial table writes");
+
+  // Unmapped and read-only
+  foreach (unmapped[i]) begin
+    apb_write_refused(unmapped[i], 32'hFFFF_FFFF);
+    apb_read_refused(unmapped[i]);
+  end
+  foreach (read_only[i]) apb_write_refused(read_only[i], 32'hFFFF_FFFF);
+  expect_read(REG_ID, 32'h4C48_0100, "ID after write");
+
+  // Field values out of range, and the limits that pass
+  apb_write_refused(REG_FRAME_CFG, frame_cfg_word(3, 1, 1, 1, 1, 1));
+  expect_read(REG_FRAME_CFG, 32'h2, "FRAME_CFG after FLEN 3");
+  apb_write_refused(REG_RANGE_START, 32'd769);
+  apb_write_refused(REG_RANGE_START, 32'd1023);
+  apb_write(REG_RANGE_START, 32'd768);
+  expect_read(REG_RANGE_START, 32'd768, "RANGE_START limit");
+  apb_write_refused(REG_CP_COUNT, 32'd0);
+  apb_write_refused(REG_CP_COUNT, 32'd65);
+  apb_write_refused(REG_CP_COUNT, 32'd127);
+  expect_read(REG_CP_COUNT, 32'd56, "CP_COUNT after refusals");
+  apb_write(REG_CP_COUNT, 32'd1);
+  apb_write(REG_CP_COUNT, 32'd64);
+  expect_read(REG_CP_COUNT, 32'd64, "CP_COUNT limit");
+  apb_write_refused(REG_DET_CAP, 32'd0);
+  apb_write_refused(REG_DET_CAP, 32'd1025);
+  apb_write(REG_DET_CAP, 32'd1024);
+  apb_write(REG_DET_CAP, 32'd1);
+  expect_read(REG_DET_CAP, 32'd1, "DET_CAP limit");
+
+  // Run settings while the framer runs
+  framer_running = 1'b1;
+  tick();
+  apb_write_refused(REG_MARKER_OFFSET, 32'h1234);
+  apb_write_refused(REG_CP_COUNT, 32'd10);
+  apb_write_refused(REG_CP_TABLE_BASE, 32'd99);
+  apb_write_refused(REG_CP_TABLE_BASE + 12'h0FC, 32'd99);
+  expect_read(REG_MARKER_OFFSET, 32'h0, "MARKER_OFFSET while running");
+  expect_read(REG_CP_TABLE_BASE, 32'd136, "CP table while running");
+  framer_running = 1'b0;
+  tick();
+  apb_write(REG_MARKER_OFFSET, 32'h1234);
+  apb_write(REG_CP_TABLE_BASE, 32'd99);
+
+  // Buffer bases while a context is live
+  start_frame(ctx);
+  for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) begin
+    apb_write_refused(12'(a), 32'hABCD_E000);
+  end
+  finish_headers(ctx);
+  tick();
+  for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) apb_write(12'(a), 32'hABCD_E0FF);
+  expect_read(REG_MAP_BASE_LO, 32'hABCD_E000, "MAP_BASE_LO");
+  expect_read(REG_MAP_BASE_HI, 32'hFF, "MAP_BASE_HI");
+endtask
+
+task automatic table_access(bit window, bit bank, bit write, bit expect_ok);
+  logic [31:0] data;
+  bit err;
+  apb_write(window ? REG_WIN_ADDR : REG_COEF_ADDR, {15'd0, bank, 6'd0, 10'($urandom_range(500))});
+  apb_access(write, window ? REG_WIN_DATA : REG_COEF_DATA, $urandom, STRB_ALL, data, err);
+  if (err == expect_ok) begin
+    fail($sformatf(
+         "%s bank %0d %s %s",
+         window ? "window" : "coefficient",
+         bank,
+         write ? "write" : "read",
+         expect_ok ? "refused" : "accepted"
+         ));
+  end
+endtask
+
+// Table banks in use, in each of the three states (DR11)
+task automatic test_tables();
+  int ctx;
+  logic [31:0] data;
+
+  // Bursts with auto-increment and wrap, then read back
+  apb_write(REG_COEF_ADDR, 32'h0001_03FE);
+  for (int i = 0; i < 4; i++) apb_write(REG_COEF_DATA, 32'hBEE0 + 32'(i));
+  expect_read(REG_COEF_ADDR, 32'h0001_0002, "COEF_ADDR after wrap");
+  apb_write(REG_COEF_ADDR, 32'h0001_03FE);
+  for (int i = 0; i < 4; i++) expect_read(REG_COEF_DATA, 32'hBEE0 + 32'(i), "coefficient");
+  apb_write(REG_WIN_ADDR, 32'h0000_01FF);
+  for (int i = 0; i < 3; i++) apb_write(REG_WIN_DATA, 32'hFFFF_0A50 + 32'(i));
+  apb_write(REG_WIN_ADDR, 32'h0000_01FF);
+  for (int i = 0; i < 3; i++) expect_read(REG_WIN_DATA, 32'h0A50 + 32'(i), "window");
+
+  // A live context uses coefficient bank 1 and window bank 0
+  apb_write(REG_FRAME_CFG, frame_cfg_word(1, 0, 1, 1, 1, 0));
+  apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+  start_frame(ctx);
+  for (int w = 0; w < 2; w++) begin
+    table_access(0, 1, w, 0);
+    table_access(0, 0, w, 1);
+    table_access(1, 0, w, 0);
+    table_access(1, 1, w, 1);
+  end
+
+  // Enables off in the live snapshot leave both banks free
+  release_all();
+  apb_write(REG_FRAME_CFG, frame_cfg_word(1, 0, 0, 1, 0, 0));
+  apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+  start_frame(ctx);
+  for (int w = 0; w < 2; w++) begin
+    table_access(0, 1, w, 1);
+    table_access(1, 0, w, 1);
+  end
+  release_all();
+
+  // The pending configuration selects coefficient bank 0 and window bank 1
+  apb_write(REG_FRAME_CFG, frame_cfg_word(1, 0, 1, 0, 1, 1));
+  table_access(0, 0, 1, 1);
+  apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+  for (int w = 0; w < 2; w++) begin
+    table_access(0, 0, w, 0);
+    table_access(0, 1, w, 1);
+    table_access(1, 1, w, 0);
+    table_access(1, 0, w, 1);
+  end
+
+  // The committed configuration while the framer runs
+  start_frame(ctx);
+  release_all();
+  table_access(0, 0, 1, 1);
+  framer_running = 1'b1;
+  tick();
+  for (int w = 0; w < 2; w++) begin
+    table_access(0, 0, w, 0);
+    table_access(0, 1, w, 1);
+    table_access(1, 1, w, 0);
+    table_access(1, 0, w, 1);
+  end
+  framer_running = 1'b0;
+  tick();
+  table_access(0, 0, 0, 1);
+  table_access(1, 1, 0, 1);
+endtask
+
+// COMMIT before, in the cycle of and after a frame start
+task automatic test_commit();
+  int ctx;
+  logic [31:0] data;
+
+  // Before
+  apb_write(REG_FRAME_CFG, frame_cfg_word(0, 0, 0, 0, 0, 0));
+  if (next_flen !== FLEN_512) fail("o_next_flen moved before COMMIT");
+  apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+  expect_read(REG_CTRL, 32'h2, "CTRL with COMMIT pending");
+  expect_read(REG_STATUS, 32'h5, "STATUS with COMMIT pending");
+  if (next_flen !== FLEN_128) fail("o_next_flen does not show the pending commit");
+  start_frame(ctx);
+  if (ctx_cfg[ctx].flen !== FLEN_128) fail("frame after COMMIT did not take the new FLEN");
+  expect_read(REG_CTRL, 32'h0, "CTRL after the commit was applied");
+
+  // In the cycle of a frame start
+  apb_write(REG_FRAME_CFG, frame_cfg_word(1, 0, 0, 0, 0, 0));
+  fork
+    apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+    begin
+      tick();
+      start_frame(ctx);
+    end
+  join
+  if (ctx_cfg[ctx].flen !== FLEN_128) fail("COMMIT in the frame-start cycle applied at once");
+  expect_read(REG_CTRL, 32'h2, "COMMIT still pending");
+  start_frame(ctx);
+  if (ctx_cfg[ctx].flen !== FLEN_256) fail("COMMIT not applied at the following frame start");
+  release_all();
+
+  // After a frame start, and a skipped frame start applies it too
+  apb_write(REG_FRAME_CFG, frame_cfg_word(2, 1, 0, 0, 0, 0));
+  start_frame(ctx);
+  apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+  if (ctx_cfg[ctx].flen !== FLEN_256) fail("commit after the frame start changed its snapshot");
+  start_frame(ctx);
+  if (ctx_cfg[ctx].flen !== FLEN_512 || !ctx_cfg[ctx].clutter_en) fail("commit after frame start");
+  apb_write(REG_FRAME_CFG, frame_cfg_word(0, 0, 0, 0, 0, 0));
+  apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+  start_frame(ctx);
+  start_frame(ctx);
+  if (ctx != -1) fail("a fourth frame found a free context");
+  if (next_flen !== FLEN_128) fail("a skipped frame start did not apply the commit");
+  release_all();
+endtask
+
+// Snapshots of random configurations in every context
+task automatic test_snapshots();
+  int ctx;
+  lh_ctx_cfg_t written[NUM_CTX];
+  for (int round = 0; round < 4; round++) begin
+    for (int f = 0; f < NUM_CTX; f++) begin
+      lh_ctx_cfg_t cfg;
+      logic [31:0] w;
+      w = $urandom;
+      w[1:0] = 2'($urandom_range(2));
+      apb_write(REG_FRAME_CFG, w);
+      apb_write(REG_RANGE_START, 32'($urandom_range(768)));
+      for (int i = 0; i < NUM_SCALES; i++) apb_write(REG_SCALE_BASE + 12'(4 * i), $urandom);
+      apb_write(REG_CFAR_CFG, $urandom);
+      apb_write(REG_CFAR_ALPHA, $urandom);
+      apb_write(REG_CFAR_RANGE, $urandom);
+      apb_write(REG_DET_CAP, 32'($urandom_range(1024, 1)));
+      apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+      cfg = m_shadow;
+      start_frame(ctx);
+      if (ctx != f) fail($sformatf("frame %0d took context %0d", f, ctx));
+      written[f] = cfg;
+      if (ctx_cfg[ctx].range_start !== cfg.range_start || ctx_cfg[ctx].scale !== cfg.scale
+          || ctx_cfg[ctx].det_cap !== cfg.det_cap) begin
+        fail($sformatf("context %0d snapshot differs from the registers written", ctx));
+      end
+      if (ctx_cfg[ctx].seq !== m_seq) fail("snapshot sequence number");
+      tick($urandom_range(5));
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_cfg[c].range_start !== written[c].range_start) begin
+        fail($sformatf("context %0d snapshot changed while live", c));
+      end
+    end
+    release_all();
+  end
+endtask
+
+// Allocation, a frame start with no free context, release in any order
+task automatic test_contexts();
+  int ctx;
+  logic [31:0] seq;
+  apb_read(REG_FRAME_SEQ, seq);
+  apb_write(REG_IRQ_ENABLE, 32'h1 << IRQ_FRAME_DONE);
+  for (int f = 0; f < NUM_CTX; f++) begin
+    if (!ctx_free || ctx_next !== CTX_W'(f)) fail("context offered out of order");
+    start_frame(ctx);
+  end
+  if (ctx_free) fail("o_ctx_free high with every context live");
+  expect_read(REG_STATUS, 32'h70, "STATUS with three live contexts");
+  start_frame(ctx);
+  if (ctx != -1) fail("frame taken with no free context");
+  expect_read(REG_FRAME_SEQ, seq + 4, "FRAME_SEQ counts skipped frames");
+  if (ctx_cfg[0].seq !== seq + 1 || ctx_cfg[2].seq !== seq + 3) fail("context sequence numbers");
+
+  // Context 1 waits for both headers where both are built
+  if (MAP_EXPORT_EN) begin
+    map_hdr_done = 1'b1;
+    map_hdr_done_ctx = 2'd1;
+    tick();
+    map_hdr_done = 1'b0;
+    tick(3);
+    if (CFAR_EN && !m_live[1]) fail("context released before its list header");
+  end
+  if (CFAR_EN) begin
+    list_hdr_done = 1'b1;
+    list_hdr_done_ctx = 2'd1;
+    tick();
+    list_hdr_done = 1'b0;
+  end
+  tick();
+  if (!ctx_free || ctx_next !== 2'd1) fail("context 1 not offered after its release");
+  expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_FRAME_DONE | (MAP_EXPORT_EN ? 32'h2 : 32'h0),
+              "FRAME_DONE");
+  if (!irq) fail("o_irq low with FRAME_DONE enabled");
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+  tick(2);
+  if (irq) fail("o_irq high after clearing");
+  start_frame(ctx);
+  if (ctx != 1) fail("new frame did not take context 1");
+
+  // Contexts 2 and 0 released in one cycle
+  if (MAP_EXPORT_EN && CFAR_EN) begin
+    map_hdr_done = 1'b1;
+    map_hdr_done_ctx = 2'd2;
+    list_hdr_done = 1'b1;
+    list_hdr_done_ctx = 2'd0;
+    tick();
+    map_hdr_done_ctx  = 2'd0;
+    list_hdr_done_ctx = 2'd2;
+    tick();
+    map_hdr_done  = 1'b0;
+    list_hdr_done = 1'b0;
+  end else if (MAP_EXPORT_EN) begin
+    map_hdr_done = 1'b1;
+    map_hdr_done_ctx = 2'd2;
+    tick();
+    map_hdr_done = 1'b0;
+    finish_headers(0);
+  end else begin
+    finish_headers(2);
+    finish_headers(0);
+  end
+  tick();
+  if (m_live[0] || m_live[2] || !m_live[1]) fail("release of contexts 0 and 2");
+  if (ctx_next !== 2'd0) fail("lowest free context not offered");
+  release_all();
+  expect_read(REG_STATUS, 32'h1, "STATUS idle after release");
+endtask
+
+// Abort flags the frame being framed and clears ENABLE
+task automatic test_abort();
+  int ctx;
+  int other;
+  apb_write(REG_CTRL, 32'h1);
+  start_frame(other);
+  end_frame(other);
+  start_frame(ctx);
+  apb_write(REG_CTRL, CTRL_ABORT_BIT | 32'h1);
+  tick();
+  if (!ctx_flags[ctx].aborted) fail("frame being framed not flagged aborted");
+  if (ctx_flags[other].aborted) fail("finished frame flagged aborted");
+  expect_read(REG_CTRL, 32'h0, "CTRL after abort");
+
+  // Abort with nothing being framed
+  end_frame(ctx);
+  release_all();
+  start_frame(ctx);
+  end_frame(ctx);
+  apb_write(REG_CTRL, CTRL_ABORT_BIT);
+  tick();
+  if (ctx_flags[ctx].aborted) fail("abort after the frame end flagged the frame");
+
+  // Abort in the cycle of a frame start
+  release_all();
+  fork
+    apb_write(REG_CTRL, CTRL_ABORT_BIT);
+    begin
+      tick(2);
+      start_frame(ctx);
+    end
+  join
+  tick();
+  if (!ctx_flags[ctx].aborted) fail("frame starting with the abort pulse not flagged");
+  release_all();
+
+  // A new frame in an aborted context starts clean
+  start_frame(ctx);
+  if (ctx_flags[ctx].aborted) fail("aborted flag not cleared when the context was taken");
+  release_all();
+endtask
+
+// Per-context flags and dropped counts
+task automatic test_flags();
+  int ctx[NUM_CTX];
+  for (int f = 0; f < NUM_CTX; f++) start_frame(ctx[f]);
+  ct_axi_err = 1'b1;
+  ct_axi_err_ctx = 2'd0;
+  map_axi_err = 1'b1;
+  map_axi_err_ctx = 2'd2;
+  list_overflow = 1'b1;
+  list_overflow_ctx = 2'd1;
+  sym_dropped = 1'b1;
+  sym_dropped_ctx = 2'd1;
+  tick();
+  ct_axi_err = 1'b0;
+  map_axi_err = 1'b0;
+  list_overflow = 1'b0;
+  sym_dropped_ctx = 2'd2;
+  tick(7);
+  sym_dropped = 1'b0;
+  tick();
+  if (!ctx_flags[0].axi_error || ctx_flags[1].axi_error || !ctx_flags[2].axi_error) begin
+    fail("axi_error flags");
+  end
+  if (ctx_flags[0].overflow || !ctx_flags[1].overflow) fail("overflow flags");
+  if (ctx_dropped[0] != 0 || ctx_dropped[1] != 1 || ctx_dropped[2] != 7) fail("dropped counts");
+  release_all();
+  start_frame(ctx[0]);
+  if (ctx_flags[0].axi_error || ctx_dropped[0] != 0) fail("flags not cleared on take");
+  release_all();
+endtask
+
+// Latency from frame end to release
+task automatic test_latency();
+  int ctx;
+  int waits[] = '{300, 40, 1000, 1};
+  int longest = 0;
+  foreach (waits[i]) begin
+    longint unsigned end_cycle;
+    longint unsigned release_cycle;
+    int expected;
+    start_frame(ctx);
+    tick(5);
+    end_cycle = cycle;
+    end_frame(ctx);
+    tick(waits[i]);
+    finish_headers(ctx, 3);
+    release_cycle = last_header_cycle;
+    expected = int'(release_cycle - end_cycle);
+    if (expected > longest) longest = expected;
+    tick(2);
+    expect_read(REG_LATENCY_LAST, 32'(expected), "LATENCY_LAST");
+    expect_read(REG_LATENCY_MAX, 32'(longest), "LATENCY_MAX");
+  end
+endtask
+
+// Write-one-to-clear against a new event, and o_irq
+task automatic pulse_irq_source(int bit_index, bit on);
+  case (bit_index)
+    IRQ_MAP_DONE: ;
+    IRQ_SYM_DROPPED: sym_skipped = on;
+    IRQ_AXI_ERROR: axi_error_burst = on;
+    IRQ_LIST_OVERFLOW: ;
+    IRQ_REF_ERROR: ref_error = on;
+    default: ;
+  endcase
+endtask
+
+task automatic test_irq();
+  int sources[] = '{IRQ_SYM_DROPPED, IRQ_AXI_ERROR, IRQ_REF_ERROR};
+  apb_write(REG_IRQ_ENABLE, 32'h3F);
+  foreach (sources[i]) begin
+    int b = sources[i];
+    pulse_irq_source(b, 1);
+    tick();
+    pulse_irq_source(b, 0);
+    tick(2);
+    expect_read(REG_IRQ_STATUS, 32'h1 << b, "event sets its bit");
+    if (!irq) fail("o_irq low with an enabled bit set");
+
+    // Clear while the same event fires again
+    fork
+      apb_write(REG_IRQ_STATUS, 32'h1 << b);
+      begin
+        tick();
+        pulse_irq_source(b, 1);
+        tick();
+        pulse_irq_source(b, 0);
+      end
+    join
+    expect_read(REG_IRQ_STATUS, 32'h1 << b, "event in the clear cycle lost");
+
+    // Clear alone
+    apb_write(REG_IRQ_STATUS, 32'h1 << b);
+    expect_read(REG_IRQ_STATUS, 32'h0, "bit not cleared");
+    tick(2);
+    if (irq) fail("o_irq high with nothing pending");
+  end
+
+  // Masked bits raise no interrupt
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+  ref_error = 1'b1;
+  tick();
+  ref_error = 1'b0;
+  tick(3);
+  if (irq) fail("o_irq high for a masked bit");
+  apb_write(REG_IRQ_ENABLE, 32'h1 << IRQ_REF_ERROR);
+  tick(2);
+  if (!irq) fail("o_irq low after enabling a pending bit");
+  apb_write(REG_IRQ_STATUS, 32'h3F);
+endtask
+
+// Event counters with simultaneous increments
+task automatic test_counters();
+  int expected[6];
+  logic [APB_ADDR_W-1:0] addr[6] = '{
+      REG_SYM_FRAMED,
+      REG_SYM_DONE,
+      REG_SYM_DROPPED,
+      REG_FRAMES_SKIPPED,
+      REG_REF_ERRORS,
+      REG_AXI_ERRORS
+  };
+  for (int k = 0; k < 6; k++) expected[k] = int'(m_event[k]);
+  for (int n = 0; n < 3000; n++) begin
+    sym_framed = $urandom_range(1) == 1;
+    sym_skipped = $urandom_range(2) == 0;
+    sym_done = $urandom_range(1) == 1;
+    frame_skipped = $urandom_range(3) == 0;
+    ref_error = $urandom_range(3) == 0;
+    axi_error_burst = $urandom_range(3) == 0;
+    if (n == 0) {sym_framed, sym_skipped, sym_done, frame_skipped, ref_error, axi_error_burst} = '1;
+    expected[0] += int'(sym_framed) + int'(sym_skipped);
+    expected[1] += int'(sym_done);
+    expected[2] += int'(sym_skipped);
+    expected[3] += int'(frame_skipped);
+    expected[4] += int'(ref_error);
+    expected[5] += int'(axi_error_burst);
+    tick();
+  end
+  {sym_framed, sym_skipped, sym_done, frame_skipped, ref_error, axi_error_burst} = '0;
+  tick();
+  for (int k = 0; k < 6; k++) expect_read(addr[k], 32'(expected[k]), "event counter");
+endtask
+
+// 64-bit cycle counters: capture of the high half, carry and clear
+task automatic test_cycle_counters();
+  logic [31:0] low;
+  logic [31:0] high;
+  apb_write(REG_CTRL, CTRL_CLEAR_BIT);
+  apb_read(REG_CYCLES_LO, low);
+  if (low > 4) fail($sformatf("CYCLES_LO %0d right after a clear", low));
+
+  // Low half read just before the carry, high half after it. The counters are
+  // preset close to the carry, which the counting assertion cannot follow.
+  $assertoff(0, dut.u_count.a_total_counts);
+  @(posedge clk);
+  #1;
+  dut.u_count.cycles_lo_r[0] = 32'hFFFF_FFF0;
+  dut.u_count.cycles_hi_r[0] = 32'h0000_0005;
+  m_cycles[0] = 64'h5_FFFF_FFF0;
+  apb_read(REG_CYCLES_LO, low);
+  tick(20);
+  apb_read(REG_CYCLES_HI, high);
+  if (high !== 32'h5) fail($sformatf("CYCLES_HI %h did not keep the captured half", high));
+  apb_read(REG_CYCLES_LO, low);
+  apb_read(REG_CYCLES_HI, high);
+  if (high !== 32'h6 || low > 32'd40) fail($sformatf("carry into CYCLES_HI: %h_%h", high, low));
+
+  // Gate counters wrap the same way
+  @(posedge clk);
+  #1;
+  dut.u_count.cycles_lo_r[2] = 32'hFFFF_FFFE;
+  m_cycles[2] = 64'h0_FFFF_FFFE;
+  doppler_req = 1'b1;
+  tick(6);
+  doppler_req = 1'b0;
+  apb_read(REG_DOPPLER_EN_LO, low);
+  apb_read(REG_DOPPLER_EN_HI, high);
+  if (high !== 32'h1) fail("carry into DOPPLER_EN_HI");
+  apb_write(REG_CTRL, CTRL_CLEAR_BIT);
+  expect_read(REG_DOPPLER_EN_HI, 32'h0, "DOPPLER_EN_HI after clear");
+  $asserton(0, dut.u_count.a_total_counts);
+endtask
+
+// Clock-gate enables and the enabled-cycle counters
+task automatic test_gates();
+  int counts[3] = '{0, 0, 0};
+  logic [31:0] value;
+  logic [APB_ADDR_W-1:0] lo_addr[3] = '{REG_XFORM_EN_LO, REG_DOPPLER_EN_LO, REG_CFAR_EN_LO};
+  apb_write(REG_CTRL, CTRL_CLEAR_BIT);
+  for (int n = 0; n < 2000; n++) begin
+    xform_req = $urandom_range(3) != 0;
+    doppler_req = $urandom_range(1) == 0;
+    cfar_req = CFAR_EN && $urandom_range(4) == 0;
+    counts[0] += int'(xform_req);
+    counts[1] += int'(doppler_req);
+    counts[2] += int'(cfar_req);
+    tick();
+  end
+  {xform_req, doppler_req, cfar_req} = '0;
+  tick(3);
+  for (int g = 0; g < 3; g++) begin
+    apb_read(lo_addr[g], value);
+    if (value !== 32'(counts[g])) begin
+      fail($sformatf("gate %0d enabled cycles %0d expected %0d", g, value, counts[g]));
+    end
+  end
+
+  // Debug overrides hold the gates open
+  apb_write(REG_CG_CTRL, 32'h7);
+  tick(2);
+  if (!xform_en || !doppler_en || !cfar_en) fail("forced gate closed");
+  apb_write(REG_CG_CTRL, 32'h2);
+  tick(2);
+  if (xform_en || !doppler_en || cfar_en) fail("gate overrides");
+  apb_write(REG_CG_CTRL, 32'h0);
+endtask
+
+// STATUS.IDLE needs the framer stopped, no live context, no busy unit and no burst
+task automatic test_idle();
+  int ctx;
+  expect_read(REG_STATUS, 32'h1, "idle");
+  busy = 1'b1;
+  expect_read(REG_STATUS, 32'h0, "busy unit");
+  busy = 1'b0;
+  axi_outstanding = 1'b1;
+  expect_read(REG_STATUS, 32'h0, "burst outstanding");
+  axi_outstanding = 1'b0;
+  framer_running  = 1'b1;
+  expect_read(REG_STATUS, 32'h2, "framer running");
+  framer_running = 1'b0;
+  start_frame(ctx);
+  expect_read(REG_STATUS, 32'h10, "live context");
+  release_all();
+  expect_read(REG_STATUS, 32'h1, "idle again");
+endtask
+
+// PREADY low in reset, reset in mid-traffic, an access in the first cycle after it
+task automatic test_reset();
+  int ctx;
+  logic [31:0] data;
+  bit err;
+
+  // Configure, make contexts live and leave a table access waiting
+  apb_write(REG_FRAME_CFG, frame_cfg_word(1, 1, 1, 1, 0, 0));
+  apb_write(REG_CTRL, CTRL_COMMIT_BIT | 32'h1);
+  apb_write(REG_MARKER_OFFSET, 32'h55);
+  start_frame(ctx);
+  start_frame(ctx);
+  apb_write(REG_IRQ_ENABLE, 32'h3F);
+  ref_error = 1'b1;
+  tick();
+  ref_error = 1'b0;
+  tbl_ready_percent = 0;
+  fork
+    apb_access(0, REG_WIN_DATA, '0, '0, data, err);
+    begin
+      tick(6);
+      if (!win_valid) fail("table request not issued");
+      do_reset(5);
+    end
+  join_any
+  disable fork;
+  tbl_ready_percent = 40;
+
+  // An APB access phase held through reset gets no PREADY
+  rst_n = 1'b0;
+  psel = 1'b1;
+  penable = 1'b1;
+  pwrite = 1'b0;
+  paddr = REG_ID;
+  tick();
+  for (int n = 0; n < 6; n++) begin
+    #1;
+    if (pready) fail("PREADY high in reset");
+    tick();
+  end
+  psel = 1'b0;
+  penable = 1'b0;
+
+  // Setup phase in the first cycle after reset
+  rst_n = 1'b1;
+  apb_read(REG_ID, data);
+  if (data !== 32'h4C48_0100) fail("ID read in the first cycle after reset");
+  if (win_valid || coef_valid) fail("table request survived reset");
+  if (irq || enable) fail("outputs not reset");
+  test_reset_values();
+endtask
+
+// Random registers and events against the model
+task automatic random_apb(int transfers);
+  logic [31:0] data;
+  bit err;
+  for (int n = 0; n < transfers; n++) begin
+    logic [APB_ADDR_W-1:0] addr;
+    logic [31:0] w;
+    bit write;
+    int pick;
+    pick = $urandom_range(99);
+    write = $urandom_range(2) != 0;
+    w = $urandom;
+    if (pick < 10) begin
+      addr = REG_CTRL;
+      w = w & 32'h3;
+      if ($urandom_range(9) == 0) w = w | CTRL_ABORT_BIT;
+      if ($urandom_range(19) == 0) w = w | CTRL_CLEAR_BIT;
+    end else if (pick < 20) begin
+      addr = REG_FRAME_CFG;
+      if ($urandom_range(9) != 0) w[1:0] = 2'($urandom_range(2));
+    end else if (pick < 28) begin
+      addr = $urandom_range(1) ? REG_COEF_DATA : REG_WIN_DATA;
+    end else if (pick < 34) begin
+      addr = $urandom_range(1) ? REG_COEF_ADDR : REG_WIN_ADDR;
+    end else if (pick < 40) begin
+      addr = REG_IRQ_STATUS;
+    end else if (pick < 44) begin
+      addr = 12'($urandom_range('h210) & ~32'h3);
+    end else if (pick < 47) begin
+      addr = 12'($urandom);
+    end else begin
+      logic [APB_ADDR_W-1:0] regs[] = '{
+          REG_STATUS,
+          REG_IRQ_ENABLE,
+          REG_RANGE_START,
+          REG_MARKER_OFFSET,
+          REG_CP_COUNT,
+          REG_CG_CTRL,
+          REG_CT_BASE_LO,
+          REG_MAP_BASE_HI,
+          REG_CFAR_CFG,
+          REG_CFAR_RANGE,
+          REG_DET_CAP,
+          REG_SYM_FRAMED,
+          REG_SYM_DROPPED,
+          REG_FRAME_SEQ,
+          REG_LATENCY_LAST,
+          REG_LATENCY_MAX,
+          REG_CYCLES_LO,
+          REG_CYCLES_HI,
+          REG_XFORM_EN_LO,
+          REG_CFAR_EN_HI,
+          REG_SCALE_BASE + 12'h8,
+          REG_CP_TABLE_BASE + 12'h10
+      };
+      addr = regs[$urandom_range(regs.size()-1)];
+      if (addr == REG_RANGE_START) w = 32'($urandom_range(800));
+      if (addr == REG_CP_COUNT) w = 32'($urandom_range(70));
+      if (addr == REG_DET_CAP) w = 32'($urandom_range(1100));
+    end
+    apb_access(write, addr, w, ($urandom_range(15) == 0) ? 4'($urandom) : STRB_ALL, data, err);
+    if ($urandom_range(3) == 0) tick($urandom_range(4));
+  end
+endtask
+
+bit events_on = 0;
+
+// Legal framer and datapath events, chosen from the model state of each cycle
+task automatic random_events();
+  while (events_on) begin
+    int live_list[$];
+    for (int c = 0; c < NUM_CTX; c++) if (m_live[c]) live_list.push_back(c);
+    frame_start = $urandom_range(60) == 0;
+    frame_skipped = frame_start && !m_free();
+    frame_end = m_framing && $urandom_range(40) == 0;
+    frame_end_ctx = CTX_W'(m_framing_ctx);
+    if ($urandom_range(200) == 0) framer_running = !framer_running;
+    sym_framed = $urandom_range(3) == 0;
+    sym_skipped = $urandom_range(20) == 0;
+    sym_done = $urandom_range(3) == 0;
+    ref_error = $urandom_range(50) == 0;
+    axi_error_burst = $urandom_range(50) == 0;
+    busy = $urandom_range(3) == 0;
+    axi_outstanding = $urandom_range(3) == 0;
+    xform_req = $urandom_range(1) == 0;
+    doppler_req = $urandom_range(2) == 0;
+    cfar_req = CFAR_EN && $urandom_range(3) == 0;
+    sym_dropped = 1'b0;
+    ct_axi_err = 1'b0;
+    map_axi_err = 1'b0;
+    list_overflow = 1'b0;
+    map_hdr_done = 1'b0;
+    list_hdr_done = 1'b0;
+    if (live_list.size() > 0) begin
+      int c = live_list[$urandom_range(live_list.size()-1)];
+      sym_dropped = $urandom_range(10) == 0;
+      sym_dropped_ctx = CTX_W'(c);
+      c = live_list[$urandom_range(live_list.size()-1)];
+      ct_axi_err = $urandom_range(60) == 0;
+      ct_axi_err_ctx = CTX_W'(c);
+      c = live_list[$urandom_range(live_list.size()-1)];
+      map_axi_err = $urandom_range(60) == 0;
+      map_axi_err_ctx = CTX_W'(c);
+      c = live_list[$urandom_range(live_list.size()-1)];
+      list_overflow = $urandom_range(60) == 0;
+      list_overflow_ctx = CTX_W'(c);
+      // Headers are written only after the frame has ended
+      c = live_list[$urandom_range(live_list.size()-1)];
+      map_hdr_done = m_map_wait[c] && !(m_framing && m_framing_ctx == c) && $urandom_range(50) == 0;
+      map_hdr_done_ctx = CTX_W'(c);
+      c = live_list[$urandom_range(live_list.size()-1)];
+      list_hdr_done = m_list_wait[c] && !(m_framing && m_framing_ctx == c) &&
+          $urandom_range(50) == 0;
+      list_hdr_done_ctx = CTX_W'(c);
+    end
+    tick();
+  end
+  {frame_start, frame_skipped, frame_end, sym_framed, sym_skipped, sym_done, ref_error} = '0;
+  {axi_error_burst, busy, axi_outstanding, xform_req, doppler_req, cfar_req} = '0;
+  {sym_dropped, ct_axi_err, map_axi_err, list_overflow, map_hdr_done, list_hdr_done} = '0;
+  framer_running = 1'b0;
+endtask
+
+task automatic test_random();
+  for (int round = 0; round < 6; round++) begin
+    events_on = 1;
+    fork
+      random_events();
+      begin
+        random_apb(400);
+
+        // Every other round ends with a reset while the events keep coming
+        if (round % 2 == 1) begin
+          do_reset($urandom_range(6, 1));
+          random_apb(20);
+        end
+        events_on = 0;
+      end
+    join
+    tick(3);
+  end
+  if (take_count < 20 || released_count < 10) begin
+    fail($sformatf("random run took %0d and released %0d contexts", take_count, released_count));
+  end
+endtask
+
+task automatic run_test(string name);
+  pprot = 3'($urandom);
+  do_reset();
+  case (name)
+    "regs": begin
+      test_reset_values();
+      test_read_write();
+      do_reset();
+      test_refusals();
+      do_reset();
+      test_tables();
+    end
+    "frames": begin
+      test_commit();
+      test_snapshots();
+      test_contexts();
+      test_abort();
+      test_flags();
+      test_latency();
+    end
+    "events": begin
+      test_irq();
+      test_counters();
+      test_cycle_counters();
+      test_gates();
+      test_idle();
+    end
+    "reset":  test_reset();
+    "random": test_random();
+    default:  fail($sformatf("unknown test %s", name));
+  endcase
+endtask

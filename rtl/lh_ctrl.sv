@@ -1,0 +1,245 @@
+// Control unit
+//
+// The APB register file holds the configuration and moves it to the frame
+// boundary on COMMIT, the context block hands out the three frame contexts and
+// their snapshots, and the counters keep the statistics. Clock-gate enables
+// are the units' own requests with the debug overrides added.
+module lh_ctrl
+  import lh_pkg::*;
+  import lh_ctrl_pkg::*;
+#(
+    parameter bit CFAR_EN = 1'b1,
+    parameter bit MAP_EXPORT_EN = 1'b1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 slave
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [           3:0] i_apb_pstrb,
+    input  logic [           2:0] i_apb_pprot,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pready,
+    output logic                  o_apb_pslverr,
+    output logic                  o_irq,
+
+    // Run settings and contexts
+    output logic                                                o_enable,
+    output logic                                                o_abort,
+    output logic            [MARKER_OFFSET_W-1:0]               o_marker_offset,
+    output logic            [         CP_IDX_W:0]               o_cp_count,
+    output logic            [ CP_TABLE_DEPTH-1:0][CP_LEN_W-1:0] o_cp_table,
+    output lh_flen_e                                            o_next_flen,
+    output logic                                                o_ctx_free,
+    output logic            [          CTX_W-1:0]               o_ctx_next,
+    output lh_ctx_cfg_t     [        NUM_CTX-1:0]               o_ctx_cfg,
+    output lh_frame_flags_t [        NUM_CTX-1:0]               o_ctx_flags,
+    output logic            [        NUM_CTX-1:0][        15:0] o_ctx_dropped,
+    output logic            [         ADDR_W-1:0]               o_ct_base,
+    output logic            [         ADDR_W-1:0]               o_map_base,
+    output logic            [         ADDR_W-1:0]               o_list_base,
+
+    // Framer events
+    input logic             i_frame_start,
+    input logic             i_frame_end,
+    input logic [CTX_W-1:0] i_frame_end_ctx,
+    input logic             i_frame_skipped,
+    input logic             i_framer_running,
+    input logic             i_sym_framed,
+    input logic             i_sym_skipped,
+
+    // Datapath events
+    input logic             i_sym_done,
+    input logic [CTX_W-1:0] i_sym_done_ctx,
+    input logic             i_sym_dropped,
+    input logic [CTX_W-1:0] i_sym_dropped_ctx,
+    input logic             i_ref_error,
+    input logic             i_ct_axi_err,
+    input logic [CTX_W-1:0] i_ct_axi_err_ctx,
+    input logic             i_map_axi_err,
+    input logic [CTX_W-1:0] i_map_axi_err_ctx,
+    input logic             i_axi_error_burst,
+    input logic             i_map_hdr_done,
+    input logic [CTX_W-1:0] i_map_hdr_done_ctx,
+    input logic             i_list_hdr_done,
+    input logic [CTX_W-1:0] i_list_hdr_done_ctx,
+    input logic             i_list_overflow,
+    input logic [CTX_W-1:0] i_list_overflow_ctx,
+    input logic             i_busy,
+    input logic             i_axi_outstanding,
+
+    // Table ports
+    output logic               o_coef_tbl_valid,
+    output lh_tbl_req_t        o_coef_tbl_req,
+    input  logic               i_coef_tbl_ready,
+    input  logic        [15:0] i_coef_tbl_rdata,
+    output logic               o_win_tbl_valid,
+    output lh_tbl_req_t        o_win_tbl_req,
+    input  logic               i_win_tbl_ready,
+    input  logic        [15:0] i_win_tbl_rdata,
+
+    // Clock gates
+    input  logic i_xform_gate_req,
+    output logic o_xform_gate_en,
+    input  logic i_doppler_gate_req,
+    output logic o_doppler_gate_en,
+    input  logic i_cfar_gate_req,
+    output logic o_cfar_gate_en
+);
+
+  lh_ctx_cfg_t next_cfg;
+  logic [NUM_CTX-1:0] ctx_live;
+  logic ctx_released;
+  logic [NUM_IRQ-1:0] irq_events;
+  logic [NUM_GATES-1:0] cg_force;
+  logic [NUM_GATES-1:0] gate_en;
+  logic cycles_clear;
+  logic [NUM_CYCLE_CNT-1:0] cycles_capture;
+  logic [NUM_EVENT_CNT-1:0][31:0] event_count;
+  logic [NUM_CYCLE_CNT-1:0][31:0] cycles_lo;
+  logic [NUM_CYCLE_CNT-1:0][31:0] cycles_hi;
+  logic [SEQ_W-1:0] frame_seq;
+  logic [31:0] latency_last;
+  logic [31:0] latency_max;
+
+  // Interrupt sources
+  always_comb begin
+    irq_events = '0;
+    irq_events[IRQ_FRAME_DONE] = ctx_released;
+    irq_events[IRQ_MAP_DONE] = i_map_hdr_done;
+    irq_events[IRQ_SYM_DROPPED] = i_sym_dropped || i_sym_skipped;
+    irq_events[IRQ_AXI_ERROR] = i_axi_error_burst;
+    irq_events[IRQ_LIST_OVERFLOW] = i_list_overflow;
+    irq_events[IRQ_REF_ERROR] = i_ref_error;
+  end
+
+  // Clock-gate enables follow the request in the same cycle
+  assign gate_en = cg_force | {i_cfar_gate_req, i_doppler_gate_req, i_xform_gate_req};
+  assign o_xform_gate_en = gate_en[CG_XFORM_FORCE];
+  assign o_doppler_gate_en = gate_en[CG_DOPPLER_FORCE];
+  assign o_cfar_gate_en = gate_en[CG_CFAR_FORCE];
+
+  assign o_next_flen = next_cfg.flen;
+
+  lh_ctrl_regs u_regs (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_apb_psel       (i_apb_psel),
+      .i_apb_penable    (i_apb_penable),
+      .i_apb_pwrite     (i_apb_pwrite),
+      .i_apb_paddr      (i_apb_paddr),
+      .i_apb_pwdata     (i_apb_pwdata),
+      .i_apb_pstrb      (i_apb_pstrb),
+      .o_apb_prdata     (o_apb_prdata),
+      .o_apb_pready     (o_apb_pready),
+      .o_apb_pslverr    (o_apb_pslverr),
+      .o_irq            (o_irq),
+      .o_enable         (o_enable),
+      .o_abort          (o_abort),
+      .o_marker_offset  (o_marker_offset),
+      .o_cp_count       (o_cp_count),
+      .o_cp_table       (o_cp_table),
+      .o_ct_base        (o_ct_base),
+      .o_map_base       (o_map_base),
+      .o_list_base      (o_list_base),
+      .o_cg_force       (cg_force),
+      .o_cycles_clear   (cycles_clear),
+      .o_cycles_capture (cycles_capture),
+      .o_next_cfg       (next_cfg),
+      .i_frame_start    (i_frame_start),
+      .i_framer_running (i_framer_running),
+      .i_busy           (i_busy),
+      .i_axi_outstanding(i_axi_outstanding),
+      .i_ctx_live       (ctx_live),
+      .i_ctx_cfg        (o_ctx_cfg),
+      .i_irq_events     (irq_events),
+      .i_event_count    (event_count),
+      .i_frame_seq      (frame_seq),
+      .i_latency_last   (latency_last),
+      .i_latency_max    (latency_max),
+      .i_cycles_lo      (cycles_lo),
+      .i_cycles_hi      (cycles_hi),
+      .o_coef_tbl_valid (o_coef_tbl_valid),
+      .o_coef_tbl_req   (o_coef_tbl_req),
+      .i_coef_tbl_ready (i_coef_tbl_ready),
+      .i_coef_tbl_rdata (i_coef_tbl_rdata),
+      .o_win_tbl_valid  (o_win_tbl_valid),
+      .o_win_tbl_req    (o_win_tbl_req),
+      .i_win_tbl_ready  (i_win_tbl_ready),
+      .i_win_tbl_rdata  (i_win_tbl_rdata)
+  );
+
+  lh_ctrl_ctx #(
+      .CFAR_EN      (CFAR_EN),
+      .MAP_EXPORT_EN(MAP_EXPORT_EN)
+  ) u_ctx (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_next_cfg         (next_cfg),
+      .i_abort            (o_abort),
+      .i_frame_start      (i_frame_start),
+      .i_frame_end        (i_frame_end),
+      .i_frame_end_ctx    (i_frame_end_ctx),
+      .i_sym_dropped      (i_sym_dropped),
+      .i_sym_dropped_ctx  (i_sym_dropped_ctx),
+      .i_ct_axi_err       (i_ct_axi_err),
+      .i_ct_axi_err_ctx   (i_ct_axi_err_ctx),
+      .i_map_axi_err      (i_map_axi_err),
+      .i_map_axi_err_ctx  (i_map_axi_err_ctx),
+      .i_list_overflow    (i_list_overflow),
+      .i_list_overflow_ctx(i_list_overflow_ctx),
+      .i_map_hdr_done     (i_map_hdr_done),
+      .i_map_hdr_done_ctx (i_map_hdr_done_ctx),
+      .i_list_hdr_done    (i_list_hdr_done),
+      .i_list_hdr_done_ctx(i_list_hdr_done_ctx),
+      .o_ctx_free         (o_ctx_free),
+      .o_ctx_next         (o_ctx_next),
+      .o_ctx_cfg          (o_ctx_cfg),
+      .o_ctx_flags        (o_ctx_flags),
+      .o_ctx_dropped      (o_ctx_dropped),
+      .o_live             (ctx_live),
+      .o_released         (ctx_released),
+      .o_frame_seq        (frame_seq),
+      .o_latency_last     (latency_last),
+      .o_latency_max      (latency_max)
+  );
+
+  lh_ctrl_count u_count (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sym_framed     (i_sym_framed),
+      .i_sym_skipped    (i_sym_skipped),
+      .i_sym_done       (i_sym_done),
+      .i_sym_dropped    (i_sym_dropped),
+      .i_frame_skipped  (i_frame_skipped),
+      .i_ref_error      (i_ref_error),
+      .i_axi_error_burst(i_axi_error_burst),
+      .i_gate_en        (gate_en),
+      .i_cycles_clear   (cycles_clear),
+      .i_capture        (cycles_capture),
+      .o_event_count    (event_count),
+      .o_cycles_lo      (cycles_lo),
+      .o_cycles_hi      (cycles_hi)
+  );
+
+  // PPROT carries no meaning here, and SYM_DONE is counted without its context
+  logic unused;
+  assign unused = ^{i_apb_pprot, i_sym_done_ctx};
+
+`ifndef SYNTHESIS
+  a_gate_follows_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_xform_gate_req |-> o_xform_gate_en) and (i_doppler_gate_req |-> o_doppler_gate_en)
+      and (i_cfar_gate_req |-> o_cfar_gate_en));
+
+  if (!CFAR_EN) begin : g_no_cfar_check
+    a_no_cfar_gate :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfar_gate_req);
+  end
+`endif
+
+endmodule

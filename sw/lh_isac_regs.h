@@ -1,0 +1,177 @@
+/* Lhotse-ISAC registers and memory layout, matching rtl/lh_pkg.sv */
+#ifndef LH_ISAC_REGS_H
+#define LH_ISAC_REGS_H
+
+#include <stdint.h>
+
+/* Register offsets from the APB base, in bytes */
+#define LH_ISAC_ID                UINT32_C(0x000)
+#define LH_ISAC_CTRL              UINT32_C(0x004)
+#define LH_ISAC_STATUS            UINT32_C(0x008)
+#define LH_ISAC_IRQ_STATUS        UINT32_C(0x00C)
+#define LH_ISAC_IRQ_ENABLE        UINT32_C(0x010)
+#define LH_ISAC_FRAME_CFG         UINT32_C(0x014)
+#define LH_ISAC_RANGE_START       UINT32_C(0x018)
+#define LH_ISAC_MARKER_OFFSET     UINT32_C(0x01C)
+#define LH_ISAC_CP_COUNT          UINT32_C(0x020)
+#define LH_ISAC_CG_CTRL           UINT32_C(0x024)
+#define LH_ISAC_CT_BASE_LO        UINT32_C(0x030)
+#define LH_ISAC_CT_BASE_HI        UINT32_C(0x034)
+#define LH_ISAC_MAP_BASE_LO       UINT32_C(0x038)
+#define LH_ISAC_MAP_BASE_HI       UINT32_C(0x03C)
+#define LH_ISAC_LIST_BASE_LO      UINT32_C(0x040)
+#define LH_ISAC_LIST_BASE_HI      UINT32_C(0x044)
+#define LH_ISAC_CFAR_CFG          UINT32_C(0x050)
+#define LH_ISAC_CFAR_ALPHA        UINT32_C(0x054)
+#define LH_ISAC_CFAR_RANGE        UINT32_C(0x058)
+#define LH_ISAC_DET_CAP           UINT32_C(0x05C)
+#define LH_ISAC_COEF_ADDR         UINT32_C(0x060)
+#define LH_ISAC_COEF_DATA         UINT32_C(0x064)
+#define LH_ISAC_WIN_ADDR          UINT32_C(0x068)
+#define LH_ISAC_WIN_DATA          UINT32_C(0x06C)
+#define LH_ISAC_SCALE_BASE        UINT32_C(0x080)
+#define LH_ISAC_SCALE(code)       (LH_ISAC_SCALE_BASE + UINT32_C(4) * (uint32_t)(code))
+#define LH_ISAC_SYM_FRAMED        UINT32_C(0x0C0)
+#define LH_ISAC_SYM_DONE          UINT32_C(0x0C4)
+#define LH_ISAC_SYM_DROPPED       UINT32_C(0x0C8)
+#define LH_ISAC_FRAMES_SKIPPED    UINT32_C(0x0CC)
+#define LH_ISAC_REF_ERRORS        UINT32_C(0x0D0)
+#define LH_ISAC_AXI_ERRORS        UINT32_C(0x0D4)
+#define LH_ISAC_FRAME_SEQ         UINT32_C(0x0D8)
+#define LH_ISAC_LATENCY_LAST      UINT32_C(0x0DC)
+#define LH_ISAC_LATENCY_MAX       UINT32_C(0x0E0)
+#define LH_ISAC_CYCLES_LO         UINT32_C(0x0E8)
+#define LH_ISAC_CYCLES_HI         UINT32_C(0x0EC)
+#define LH_ISAC_XFORM_EN_LO       UINT32_C(0x0F0)
+#define LH_ISAC_XFORM_EN_HI       UINT32_C(0x0F4)
+#define LH_ISAC_DOPPLER_EN_LO     UINT32_C(0x0F8)
+#define LH_ISAC_DOPPLER_EN_HI     UINT32_C(0x0FC)
+#define LH_ISAC_CP_TABLE_BASE     UINT32_C(0x100)
+#define LH_ISAC_CP_TABLE(index)   (LH_ISAC_CP_TABLE_BASE + UINT32_C(4) * (uint32_t)(index))
+#define LH_ISAC_CFAR_EN_LO        UINT32_C(0x200)
+#define LH_ISAC_CFAR_EN_HI        UINT32_C(0x204)
+
+#define LH_ISAC_ID_VALUE          UINT32_C(0x4C480100)
+
+/* CTRL */
+#define LH_ISAC_CTRL_ENABLE       (UINT32_C(1) << 0)
+#define LH_ISAC_CTRL_COMMIT       (UINT32_C(1) << 1)
+#define LH_ISAC_CTRL_ABORT        (UINT32_C(1) << 2)
+#define LH_ISAC_CTRL_CYCLES_CLEAR (UINT32_C(1) << 3)
+
+/* STATUS */
+#define LH_ISAC_STATUS_IDLE           (UINT32_C(1) << 0)
+#define LH_ISAC_STATUS_RUNNING        (UINT32_C(1) << 1)
+#define LH_ISAC_STATUS_COMMIT_PENDING (UINT32_C(1) << 2)
+#define LH_ISAC_STATUS_CTX_LIVE_SHIFT 4
+#define LH_ISAC_STATUS_CTX_LIVE_MASK  (UINT32_C(0x7) << LH_ISAC_STATUS_CTX_LIVE_SHIFT)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define LH_ISAC_IRQ_FRAME_DONE    (UINT32_C(1) << 0)
+#define LH_ISAC_IRQ_MAP_DONE      (UINT32_C(1) << 1)
+#define LH_ISAC_IRQ_SYM_DROPPED   (UINT32_C(1) << 2)
+#define LH_ISAC_IRQ_AXI_ERROR     (UINT32_C(1) << 3)
+#define LH_ISAC_IRQ_LIST_OVERFLOW (UINT32_C(1) << 4)
+#define LH_ISAC_IRQ_REF_ERROR     (UINT32_C(1) << 5)
+#define LH_ISAC_IRQ_ALL           UINT32_C(0x3F)
+
+/* FRAME_CFG */
+#define LH_ISAC_FRAME_CFG_FLEN_SHIFT 0
+#define LH_ISAC_FRAME_CFG_FLEN_MASK  (UINT32_C(0x3) << LH_ISAC_FRAME_CFG_FLEN_SHIFT)
+#define LH_ISAC_FLEN_128             UINT32_C(0)
+#define LH_ISAC_FLEN_256             UINT32_C(1)
+#define LH_ISAC_FLEN_512             UINT32_C(2)
+#define LH_ISAC_FRAME_CFG_CLUTTER_EN (UINT32_C(1) << 4)
+#define LH_ISAC_FRAME_CFG_COEF_EN    (UINT32_C(1) << 8)
+#define LH_ISAC_FRAME_CFG_COEF_BANK  (UINT32_C(1) << 9)
+#define LH_ISAC_FRAME_CFG_WIN_EN     (UINT32_C(1) << 12)
+#define LH_ISAC_FRAME_CFG_WIN_BANK   (UINT32_C(1) << 13)
+
+/* RANGE_START, MARKER_OFFSET, CP_COUNT and the CP table */
+#define LH_ISAC_RANGE_START_MASK     UINT32_C(0x3FF)
+#define LH_ISAC_RANGE_START_MAX      UINT32_C(768)
+#define LH_ISAC_MARKER_OFFSET_MASK   UINT32_C(0xFFFF)
+#define LH_ISAC_CP_COUNT_MASK        UINT32_C(0x7F)
+#define LH_ISAC_CP_TABLE_DEPTH       64
+#define LH_ISAC_CP_LEN_MASK          UINT32_C(0xFF)
+
+/* CG_CTRL */
+#define LH_ISAC_CG_XFORM_FORCE       (UINT32_C(1) << 0)
+#define LH_ISAC_CG_DOPPLER_FORCE     (UINT32_C(1) << 1)
+#define LH_ISAC_CG_CFAR_FORCE        (UINT32_C(1) << 2)
+
+/* Base address registers: LO holds address bits [31:12], HI bits [39:32] */
+#define LH_ISAC_BASE_LO_MASK         UINT32_C(0xFFFFF000)
+#define LH_ISAC_BASE_HI_MASK         UINT32_C(0xFF)
+#define LH_ISAC_BASE_ALIGN           UINT32_C(0x1000)
+
+/* CFAR_CFG, CFAR_ALPHA, CFAR_RANGE and DET_CAP */
+#define LH_ISAC_CFAR_CFG_MODE_OS     (UINT32_C(1) << 0)
+#define LH_ISAC_CFAR_CFG_K_SHIFT     4
+#define LH_ISAC_CFAR_CFG_K_MASK      (UINT32_C(0xF) << LH_ISAC_CFAR_CFG_K_SHIFT)
+#define LH_ISAC_CFAR_ALPHA_R_SHIFT   0
+#define LH_ISAC_CFAR_ALPHA_R_MASK    (UINT32_C(0xFFFF) << LH_ISAC_CFAR_ALPHA_R_SHIFT)
+#define LH_ISAC_CFAR_ALPHA_D_SHIFT   16
+#define LH_ISAC_CFAR_ALPHA_D_MASK    (UINT32_C(0xFFFF) << LH_ISAC_CFAR_ALPHA_D_SHIFT)
+#define LH_ISAC_CFAR_RANGE_MIN_SHIFT 0
+#define LH_ISAC_CFAR_RANGE_MIN_MASK  (UINT32_C(0xFF) << LH_ISAC_CFAR_RANGE_MIN_SHIFT)
+#define LH_ISAC_CFAR_RANGE_MAX_SHIFT 8
+#define LH_ISAC_CFAR_RANGE_MAX_MASK  (UINT32_C(0xFF) << LH_ISAC_CFAR_RANGE_MAX_SHIFT)
+#define LH_ISAC_DET_CAP_MASK         UINT32_C(0x7FF)
+#define LH_ISAC_DET_CAP_MAX          UINT32_C(1024)
+
+/* Table pointers */
+#define LH_ISAC_COEF_ADDR_INDEX_MASK UINT32_C(0x3FF)
+#define LH_ISAC_WIN_ADDR_INDEX_MASK  UINT32_C(0x1FF)
+#define LH_ISAC_TBL_ADDR_BANK        (UINT32_C(1) << 16)
+#define LH_ISAC_TBL_DATA_MASK        UINT32_C(0xFFFF)
+
+/* SCALE registers, unsigned 6.10 */
+#define LH_ISAC_NUM_SCALES           16
+#define LH_ISAC_SCALE_MASK           UINT32_C(0xFFFF)
+#define LH_ISAC_SCALE_FRAC_BITS      10
+
+/* Reset values */
+#define LH_ISAC_FRAME_CFG_RESET      UINT32_C(0x00000002)
+#define LH_ISAC_CP_COUNT_RESET       UINT32_C(56)
+#define LH_ISAC_CP_LONG_RESET        UINT32_C(136)
+#define LH_ISAC_CP_NORMAL_RESET      UINT32_C(72)
+#define LH_ISAC_CFAR_RANGE_RESET     UINT32_C(0x0000FF00)
+#define LH_ISAC_DET_CAP_RESET        UINT32_C(256)
+#define LH_ISAC_STATUS_RESET         UINT32_C(0x00000001)
+#define LH_ISAC_SCALE_QPSK_RESET     UINT32_C(1448)
+#define LH_ISAC_SCALE_QAM16_RESET    UINT32_C(3238)
+#define LH_ISAC_SCALE_QAM64_RESET    UINT32_C(6636)
+#define LH_ISAC_SCALE_QAM256_RESET   UINT32_C(13351)
+#define LH_ISAC_SCALE_QAM1024_RESET  UINT32_C(26742)
+
+/* Memory layout, byte offsets from the base registers */
+#define LH_ISAC_NUM_CTX              3
+#define LH_ISAC_CT_CTX_STRIDE        UINT64_C(0x200000)
+#define LH_ISAC_MAP_CTX_STRIDE       UINT64_C(0x80000)
+#define LH_ISAC_MAP_HDR_OFFSET       UINT64_C(0x180000)
+#define LH_ISAC_MAP_HDR_BYTES        64
+#define LH_ISAC_LIST_CTX_STRIDE      UINT64_C(0x8000)
+#define LH_ISAC_LIST_HDR_BYTES       64
+#define LH_ISAC_LIST_ENTRY_BYTES     16
+#define LH_ISAC_MAP_HDR_MAGIC        UINT32_C(0x5052484C)
+#define LH_ISAC_LIST_HDR_MAGIC       UINT32_C(0x5444484C)
+
+/* Map header words (32-bit word index) */
+#define LH_ISAC_MAP_HDR_W_MAGIC       0
+#define LH_ISAC_MAP_HDR_W_SEQ         1
+#define LH_ISAC_MAP_HDR_W_FLEN        2
+#define LH_ISAC_MAP_HDR_W_EXP         3
+#define LH_ISAC_MAP_HDR_W_FLAGS       4
+#define LH_ISAC_MAP_HDR_W_DROPPED     5
+#define LH_ISAC_MAP_HDR_W_RANGE_START 6
+#define LH_ISAC_MAP_HDR_W_CTX         7
+
+/* Header flags */
+#define LH_ISAC_FLAG_VALID           (UINT32_C(1) << 0)
+#define LH_ISAC_FLAG_ABORTED         (UINT32_C(1) << 1)
+#define LH_ISAC_FLAG_AXI_ERROR       (UINT32_C(1) << 2)
+#define LH_ISAC_FLAG_HEADERS_ONLY    (UINT32_C(1) << 3)
+#define LH_ISAC_FLAG_OVERFLOW        (UINT32_C(1) << 4)
+
+#endif /* LH_ISAC_REGS_H */
