@@ -531,10 +531,13 @@ Simultaneous requests
      - the bit stays set
    * - counter read in the cycle it increments
      - the read returns the value before the increment
-   * - ``ABORT`` in the cycle a frame starts
-     - the new frame is the one aborted and is finished with headers only
-   * - ``ABORT`` while idle
-     - ``ENABLE`` is cleared and nothing else happens
+   * - ``ABORT`` in the cycle a frame would start
+     - the frame does not start and takes no context or sequence number, and
+       the frame before it completes normally
+   * - ``ABORT`` while the framer is idle
+     - ``ENABLE`` is cleared. Symbols of the last frame that still wait for
+       their transforms are dropped and counted in that frame's header, which
+       is not flagged ``ABORTED``
    * - ``ENABLE`` cleared during a frame
      - the frame completes and the framer goes idle at its end
    * - table access to a bank in use
