@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults and append them to dv/mutants.tsv.
 
-Usage: draw_mutants.py COUNT SEED UNIT=TEST [UNIT=TEST ...]
+Usage: draw_mutants.py COUNT SEED PREFIX=TEST [PREFIX=TEST ...]
+
+Each RTL file belongs to the first prefix it matches.
 
 Half of the rows come from control lines and half from datapath lines. The
 lines are drawn with shuf from every line of the named units where one of the
@@ -38,9 +40,12 @@ SKIP = re.compile(
 TABLE = pathlib.Path("dv/mutants.tsv")
 
 
-def candidates(unit, test):
+def candidates(unit, test, claimed):
     rows = []
     for path in sorted(pathlib.Path("rtl").glob(f"{unit}*.sv")):
+        if path in claimed:
+            continue
+        claimed.add(path)
         text = path.read_text().splitlines()
         if any("generated" in line.lower() for line in text[:5]):
             continue
@@ -81,9 +86,10 @@ def main():
     count = int(sys.argv[1])
     seed = sys.argv[2]
     pool = []
+    claimed = set()
     for spec in sys.argv[3:]:
         unit, test = spec.split("=")
-        pool += candidates(unit, test)
+        pool += candidates(unit, test, claimed)
     known = set()
     if TABLE.exists():
         for line in TABLE.read_text().splitlines()[1:]:
