@@ -12,24 +12,32 @@ run_one() {
   local dir=$work/$id
   mkdir -p "$dir"
   cp -r rtl dv Makefile "$dir"/
-  if ! python3 - "$dir/$file" "$old" "$new" <<'PY'
-import sys
-path, old, new = sys.argv[1:]
-lines = open(path).read().split("\n")
-hits = [n for n, line in enumerate(lines) if line == old]
-if len(hits) != 1:
-    sys.exit(3)
-lines[hits[0]] = new
-open(path, "w").write("\n".join(lines))
-PY
+  cp -r rtl "$dir/gold"
+  if ! python3 dv/scripts/apply_mutant.py "$dir/$file" "$old" "$new"
   then
     echo "$id gone"; return
   fi
-  if ! make -C "$dir" --no-print-directory "build/sim/$(make -C "$dir" -s print-top-$test)/V$(make -C "$dir" -s print-top-$test)" > "$dir/build.out" 2>&1; then
+
+  # Rows with an equivalence proof: gold/ is the design, rtl/ the mutant
+  if [ -f "dv/mutants/$id.eqy" ]; then
+    if (cd "$dir" && eqy -f -d eqy "dv/mutants/$id.eqy" > eqy.out 2>&1) &&
+      grep -q "PASS" "$dir/eqy/status" 2>/dev/null; then
+      echo "$id equivalent"
+    else
+      echo "$id unproved"
+    fi
+    return
+  fi
+  local top
+  top=$(make -C "$dir" -s BUILD=build print-top-"$test")
+  if ! make -C "$dir" --no-print-directory BUILD=build JOBS=2 "build/sim/$top/V$top" > "$dir/build.out" 2>&1; then
     echo "$id nobuild"; return
   fi
-  make -C "$dir" --no-print-directory "run-$test" > "$dir/run.out" 2>&1
-  if [ "$(cat "$dir/build/results/$test.status" 2>/dev/null)" = pass ]; then
+  make -C "$dir" --no-print-directory BUILD=build JOBS=2 "run-$test" > "$dir/run.out" 2>&1
+  # A wall-clock time-out is no kill; the testbench watchdog is
+  if [ "$(cat "$dir/build/results/$test.rc" 2>/dev/null)" = 124 ]; then
+    echo "$id timeout"
+  elif [ "$(cat "$dir/build/results/$test.status" 2>/dev/null)" = pass ]; then
     echo "$id survived"
   else
     echo "$id killed"
@@ -52,5 +60,8 @@ for id in $survived; do
   else unwaived=$((unwaived + 1)); fi
 done
 other=$(grep -c -E ' (gone|nobuild)$' "$work/summary.txt")
-echo "mutants: $killed killed, $(echo $survived | wc -w) survived ($unwaived not waived), $other gone or not building"
-[ "$unwaived" = 0 ]
+timeouts=$(grep -c ' timeout$' "$work/summary.txt")
+equivalent=$(grep -c ' equivalent$' "$work/summary.txt")
+unproved=$(grep -c ' unproved$' "$work/summary.txt")
+echo "mutants: $killed killed, $equivalent proved equivalent, $(echo $survived | wc -w) survived ($unwaived not waived), $unproved unproved, $timeouts timed out, $other gone or not building"
+[ "$unwaived" = 0 ] && [ "$timeouts" = 0 ] && [ "$unproved" = 0 ]
