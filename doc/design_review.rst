@@ -24,7 +24,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - high
      - Flush the Doppler engine with zeros at the frame's size after its last
        channel, and change the size only after the flush.
-     - not yet covered
+     - ``doppler_flen``, ``top_flen_change``
    * - DR2
      - Level (1, 1) is both a QPSK point and an inner 256-QAM point. With DMRS
        beside data, dividing by the bare level gives a 19 dB step between
@@ -32,20 +32,20 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - high
      - Each reference subcarrier carries a 4-bit scale code that selects one
        of 16 scale registers.
-     - not yet covered
+     - ``refdiv_main`` (QPSK DMRS beside 256-QAM), ``top_scene_m128``
    * - DR3
      - At M = 128 a bin is 2 KB, so a 256-beat burst from a 4 KB boundary
        carried two bins and the second landed in the bank still being fed.
      - high
      - Bin pairs are interleaved in memory, a pair is 4, 8 or 16 KB, and no
        read burst spans two pairs.
-     - not yet covered
+     - ``ctdma_basic``, ``ctdma_flen`` (every read 256 beats at M = 128)
    * - DR4
      - A clipped (32767, 32767) input normalised to full scale becomes
        (sqrt(2) FS, 0) at the twiddle e^(-j pi/4) and wraps.
      - high
      - Normalise the largest component to half scale, one guard bit.
-     - not yet covered
+     - ``xform_engine`` (equal-corner blocks at every twiddle)
    * - DR5
      - With 56 CP entries and M = 512, restarting the table at each frame
        gives frame 2 a long prefix where the air has a short one, and the
@@ -53,14 +53,14 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - medium
      - The table index is the symbol count since the marker, across frames,
        and the table changes only while the framer is idle.
-     - not yet covered
+     - ``ingest_cp_default`` (three 512-symbol frames)
    * - DR6
      - Frame A at M = 512 in context 0, then M = 128 with a smaller stride:
        frame B in context 1 writes into A's bins before A is read.
      - high
      - Each context's region is sized for M = 512, and base addresses are
        written only while no context is live.
-     - not yet covered
+     - ``ctdma_flen``, ``top_flen_change``
    * - DR7
      - Symbol 7 is dropped, staging group 0 never completes, symbol 16 waits
        for its slot forever and the context is never released.
@@ -68,7 +68,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - A dropped symbol passes as a token, marks its slot empty and writes an
        invalid exponent entry. A group closes when each symbol is done or
        dropped, and abort closes the partial group.
-     - not yet covered
+     - ``ctdma_drops``, ``xform_drop``
    * - DR8
      - After an abort the mapper keeps sending, the stale frames fill the
        buffer, and the next run pairs with them. Every later map is wrong
@@ -76,21 +76,21 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - high
      - Discard references while the run is stopped, empty the store when
        ENABLE is set, and pair from the first reference frame after it.
-     - not yet covered
+     - ``refdiv_pairing``, ``top_abort``
    * - DR9
      - A tile write fails and memory still holds the same context's frame
        from three frames ago, which the back end reads as good data.
      - high
      - A frame with a failed tile write is finished with headers only and
        flagged AXI_ERROR.
-     - not yet covered
+     - ``ctdma_wr_error``, ``top_axi_error``
    * - DR10
      - Reset with a write burst half sent and a read in progress. The memory
        side is not reset, so old beats are taken as the next bursts.
      - high
      - The block reset is the AXI interface reset, and STATUS.IDLE lets
        software quiesce first.
-     - not yet covered
+     - ``top_reset``, ``axi_mst_reset``, ``ctrl_reset``, ``ingest_reset``, ``refdiv_reset``
    * - DR11
      - Software writes a coefficient bank that no live frame uses but that a
        pending commit selects, and the next frame starts on a half-written
@@ -98,7 +98,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - medium
      - Table accesses are refused with PSLVERR to a bank that a live context
        uses or the pending configuration selects.
-     - not yet covered
+     - ``ctrl_regs`` (each bank in each of the three states)
    * - DR12
      - Accumulating channels needs a read and a write of one single-port bank
        every clock, so the Doppler engine runs at half rate (65% load, 3.0 ms
@@ -106,7 +106,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - high
      - Each accumulator word holds the two bins the pipeline emits on
        consecutive clocks, read on one clock and written on the next.
-     - not yet covered
+     - ``doppler_load512`` (37.4% enabled)
    * - DR13
      - An 18 x 16 multiply, a 35-bit add and rounding in one stage take about
        3.8 ns against 3.255 ns.
@@ -118,7 +118,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
        write.
      - medium
      - Interleaved bin pairs make 256-byte tiles of 16 beats.
-     - not yet covered
+     - ``ctdma_random``, ``ctdma_flen`` (every tile write 16 beats)
    * - DR15
      - Symbol 7 is processed, symbols 8 to 16 are dropped. The engine holds
        symbol 7's last IFFT because it is clocked only when fed, so group 0
@@ -127,7 +127,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - high
      - The scheduler flushes the engine before a token passes and whenever it
        waits for a staging group while the engine still holds output.
-     - not yet covered
+     - ``xform_drop``
    * - DR16
      - The mapper runs ahead and sends frame 0 before the marker, while one
        rule discards references whenever the framer is idle. Frame 0 then
@@ -137,7 +137,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - References are discarded only while ENABLE is clear, the framer is
        idle and no framed symbol awaits one. After ENABLE rises they are kept
        from the first TUSER, even before the marker.
-     - not yet covered
+     - ``refdiv_pairing`` (reference before the marker, late reference after ENABLE falls)
    * - DR17
      - A symbol with every subcarrier at zero power is processed, so it enters
        the clutter mean as zero. A static target then leaves three ghost
@@ -146,7 +146,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - high
      - Such a symbol is blank: counted as done, but its exponent entry is
        invalid, so it reads as zero and stays out of the mean.
-     - not yet covered
+     - ``refdiv_main`` (blank flag), ``ctdma_random`` and ``ctdma_drops`` (blank symbols out of the mean)
    * - DR18
      - A frame's map is overwritten by a later frame of the same context about
        1.85 ms after it completes, and the header written last still shows
@@ -155,7 +155,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - high
      - The header is written invalid before the first row and valid after the
        last row's response, and software reads header, rows, header.
-     - not yet covered
+     - ``mapx_m128``, ``mapx_m512``, ``mapx_errors`` (header order)
    * - DR19
      - With skewed streams the first beat at or after the marker is a
        different beat at the port and at the join, which shifts the whole run
@@ -163,4 +163,4 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - medium
      - The marker is defined by channel 0's port, and the tag travels with the
        beat through the skew FIFO.
-     - not yet covered
+     - ``ingest_marker_skew``

@@ -514,6 +514,12 @@ values, counters are zero, no context is live, and the framer is idle. RAM
 contents are undefined and nothing depends on them before they are written.
 A transfer offered in the first cycle after reset is accepted normally.
 
+The block joins the receive channels by beat count, so it cannot tell which
+beats of each channel were lost while ``o_rx_tready`` was low. The digital
+front end must therefore restart its four streams aligned after a reset of
+the block (for example by being reset with it), so that the first beat of
+every channel after reset belongs to the same sampling instant.
+
 Simultaneous requests
 ---------------------
 

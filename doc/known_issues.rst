@@ -1,0 +1,42 @@
+Known issues
+============
+
+Each line is a feature not yet built, a test that fails, a target not met, or a
+weakness found by review, with its reason.
+
+Features not built
+------------------
+
+* The CFAR detector (``lh_cfar``) and the detection list are not built. The
+  default build (``CFAR_EN = 1``) and the build without map export
+  (``MAP_EXPORT_EN = 0``) need it, so ``make lint``, ``make elab`` and
+  ``make test`` cover only the build with ``CFAR_EN = 0``. The 2.5 ms target
+  applies to the detection list and is not measured.
+* ``make coverage``, ``make formal``, ``make synth`` and ``make pnr`` do not
+  exist yet, so line and branch coverage, proofs, timing at 307.2 MHz (DR13)
+  and layout have not been run.
+
+Open points
+-----------
+
+* Receive channels stay aligned across a reset of the block only if the front
+  end restarts its streams aligned, which the specification now requires.
+  With streams that keep running through reset at a skew, the channels lose
+  different numbers of beats and one channel ends up a beat out of step. The
+  top-level reset test runs with zero skew across reset for this reason.
+* The shared-engine scheduler ends an abort that finds no open frame after 64
+  quiet cycles, because the framer sends no abort entry then. This relies on
+  the framer having nothing in flight by that time.
+* The Doppler engine's clock-gate enable is combinational from the corner
+  turn's output FIFO through the Doppler ready logic and control. It has not
+  been timed.
+* The frequency-buffer read of the divider does the bank select, exponent
+  difference, shift and rounding in the cycle after the RAM read. It is the
+  most likely critical path of the divider.
+* ``lh_ram_sp`` maps every large array to 256 x 32 macros. Arrays 33 to 44
+  bits wide (bin buffer, frequency buffer) take two macro columns.
+* The end-to-end tests run on one seed each. ``top_late_ref`` checks counters
+  and progress but not the map, and no top-level test makes a frame skip for
+  lack of a context.
+* A block made blank only by zero scale registers or coefficients is covered
+  by the design (an all-zero block is blank) but by no directed test.
