@@ -24,12 +24,12 @@ VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 TESTS :=
 include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk)
 
-.PHONY: all ci lint elab test mutants clean $(addprefix run-,$(TESTS))
+.PHONY: all ci lint elab test mutants synth clean $(addprefix run-,$(TESTS))
 
 all: lint elab test
 
 # What CI runs
-ci: lint elab test
+ci: lint elab test mutants
 
 lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILDS)))
 
@@ -95,6 +95,37 @@ test:
 	  else fail=$$((fail+1)); echo "failed: $$t"; fi; done; \
 	echo "$$known known failures listed in doc/known_issues.rst"; \
 	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+
+# Synthesis of the CFAR_EN = 0 build on ASAP7 with the OpenROAD flow scripts,
+# from a copy of rtl/ and syn/ in $(BUILD)/synth, then setup timing of the
+# netlist at the slow corner. The target fails if the flow cannot run or if
+# any setup slack is negative.
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/lh_isac/base
+SYNTH_CORES ?= 2
+SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(SYNTH_DIR))/syn/config.mk NUM_CORES=$(SYNTH_CORES)
+SYNTH_PLATFORM_FILES := lef/fakeram7_256x32.lef lib/NLDM/fakeram7_256x32.lib yoSys/cells_clkgate_R.v
+
+synth:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "synth: FLOW_HOME must point to the flow folder of the OpenROAD flow scripts"; exit 1; fi
+	@for file in $(SYNTH_PLATFORM_FILES); do [ -f "$(FLOW_HOME)/platforms/asap7/$$file" ] || \
+	  { echo "synth: the asap7 platform has no $$file"; exit 1; }; done
+	@rm -rf $(SYNTH_DIR)/rtl $(SYNTH_DIR)/syn $(SYNTH_REPORTS)/timing
+	@mkdir -p $(SYNTH_DIR)
+	cp -r rtl syn $(SYNTH_DIR)/
+	$(SYNTH_FLOW) run-yosys RUN_YOSYS_ARGS="-q -l memcheck.log -c syn/memcheck.tcl"
+	@echo "flow synthesis, log in $(SYNTH_DIR)/synth.log"
+	@$(SYNTH_FLOW) synth > $(SYNTH_DIR)/synth.log 2>&1 || \
+	  { tail -30 $(SYNTH_DIR)/synth.log; echo "synth: the flow failed"; exit 1; }
+	@echo "timing, log in $(SYNTH_DIR)/timing.log"
+	@$(SYNTH_FLOW) run RUN_SCRIPT=syn/timing.tcl RUN_LOG_NAME_STEM=timing > $(SYNTH_DIR)/timing.log 2>&1 || \
+	  { tail -30 $(SYNTH_DIR)/timing.log; echo "synth: timing failed to run"; exit 1; }
+	@grep -E "Chip area|cells$$" $(SYNTH_REPORTS)/synth_stat.txt | head -2
+	@cat $(SYNTH_REPORTS)/timing/wns.txt $(SYNTH_REPORTS)/timing/slack_by_unit.txt
+	@grep -q "^wns max 0" $(SYNTH_REPORTS)/timing/wns.txt || \
+	  { echo "synth: negative setup slack, see $(SYNTH_REPORTS)/timing/"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

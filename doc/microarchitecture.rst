@@ -82,7 +82,8 @@ The scheduler names the symbol it wants next with ``o_need_valid``,
 ``o_ref_lost`` when it can no longer arrive (the reference side has moved past
 it, or its packet was discarded). References older than the need are
 discarded by the divider. ``i_ref_take`` is pulsed when the scheduler starts
-the first FFT with that reference. The divider then uses it for the next four
+the first FFT with that reference, in a cycle where ``o_ref_ready`` is high
+for the need. The divider then uses it for the next four
 FFT blocks out of the engine (channels 0 to 3 in order) and frees the slot
 after the fourth. A symbol whose reference is lost passes on as a token.
 

@@ -52,7 +52,7 @@ runs the test command:
 make ci
 ```
 
-which is `make lint elab test`:
+which is `make lint elab test mutants`:
 
 | Target | What it does |
 | --- | --- |
