@@ -1,10 +1,10 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan. Each finding below was shown with a concrete
-failing case, and the plan was changed before the RTL was written. A second
-reading of the plan against the requirements added DR15 to DR19. The last
+The architecture was reviewed before design work against the requirements
+alone. Each finding below was shown with a concrete failing case, and the plan
+was changed before the RTL was written. A second reading of the plan against
+the requirements added DR15 to DR19. The last
 column names the test or run that shows the fix, as listed by ``make test``.
 
 .. list-table::
