@@ -1,0 +1,42 @@
+# Lhotse-ISAC synthesis on ASAP7 (CFAR_EN = 0, MAP_EXPORT_EN = 1)
+
+export PLATFORM    = asap7
+export DESIGN_NAME = lh_isac
+export DESIGN_NICKNAME = lh_isac
+
+LH_ROOT := $(realpath $(dir $(DESIGN_CONFIG))..)
+
+# Sources in the order of the simulation file lists
+export VERILOG_FILES = $(addprefix $(LH_ROOT)/,$(shell cd $(LH_ROOT) && awk -f syn/flist.awk rtl/lh_isac.f))
+export SDC_FILE      = $(LH_ROOT)/syn/constraint.sdc
+
+export VERILOG_TOP_PARAMS = CFAR_EN 0 MAP_EXPORT_EN 1
+export VERILOG_DEFINES    = -D SYNTHESIS -D LH_ASAP7_MACROS -D LH_ASAP7_CELLS -D OPENROAD_CLKGATE
+
+# Front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# The flow counts constant tables as memories. The largest is the 1024 x 26
+# reciprocal ROM of the corner turn, which is mapped to logic, so the limit is
+# raised to its size. syn/memcheck.tcl still holds every RAM to 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 26624
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.55
