@@ -112,7 +112,8 @@ column names the test or run that shows the fix, as listed by ``make test``.
        3.8 ns against 3.255 ns.
      - medium
      - Every complex multiply takes two stages.
-     - not yet run (synthesis)
+     - ``make synth``: setup met at the slow corner before placement, worst
+       slack +1,107 ps
    * - DR14
      - 128-byte tiles at an 8 KB stride open a new DRAM row for almost every
        write.

@@ -12,9 +12,12 @@ Features not built
   (``MAP_EXPORT_EN = 0``) need it, so ``make lint``, ``make elab`` and
   ``make test`` cover only the build with ``CFAR_EN = 0``. The 2.5 ms target
   applies to the detection list and is not measured.
-* ``make coverage``, ``make formal``, ``make synth`` and ``make pnr`` do not
-  exist yet, so line and branch coverage, proofs, timing at 307.2 MHz (DR13)
-  and layout have not been run.
+* ``make coverage``, ``make formal`` and ``make pnr`` do not exist yet, so
+  line and branch coverage, proofs of the control properties, hold timing,
+  layout and gate-level simulation have not been run. ``make synth`` exists
+  and met setup at 307.2 MHz at the slow corner before placement (worst
+  slack +1,107 ps, see synthesis.rst). It takes about an hour, so it is run by
+  hand and not in CI, and slack will shrink once wires and buffers exist.
 
 Open points
 -----------
@@ -30,9 +33,12 @@ Open points
 * The Doppler engine's clock-gate enable is combinational from the corner
   turn's output FIFO through the Doppler ready logic and control. It has not
   been timed.
-* The frequency-buffer read of the divider does the bank select, exponent
-  difference, shift and rounding in the cycle after the RAM read. It is the
-  most likely critical path of the divider.
+* The delay lines of the shared engine are flops (43,429 of them in
+  synthesis), which costs area and power. Moving the long lines into RAM
+  macros would save most of them.
+* ``o_apb_pready`` and ``o_apb_pslverr`` depend combinationally on the APB
+  write data (refused values are decided in the access cycle). Timing meets,
+  but the path runs from port to port.
 * ``lh_ram_sp`` maps every large array to 256 x 32 macros. Arrays 33 to 44
   bits wide (bin buffer, frequency buffer) take two macro columns.
 * The end-to-end tests run on one seed each. ``top_late_ref`` checks counters
