@@ -20,8 +20,15 @@ run_one() {
 
   # Rows with an equivalence proof: gold/ is the design, rtl/ the mutant
   if [ -f "dv/mutants/$id.eqy" ]; then
-    if (cd "$dir" && eqy -f -d eqy "dv/mutants/$id.eqy" > eqy.out 2>&1) &&
-      grep -q "PASS" "$dir/eqy/status" 2>/dev/null; then
+    # eqy drives its partitions through make, so the outer make's flags and
+    # jobserver are kept away from it. Its verdict is a file named after the
+    # status (eqy/PASS), and only PASS exits 0.
+    local eqy_rc=0
+    (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+      timeout "${EQY_TIMEOUT:-600}" eqy -f -d eqy "dv/mutants/$id.eqy") > "$dir/eqy.out" 2>&1 ||
+      eqy_rc=$?
+    if [ "$eqy_rc" = 0 ] && [ -f "$dir/eqy/PASS" ] &&
+      grep -q "Successfully proved designs equivalent" "$dir/eqy.out"; then
       echo "$id equivalent"
     else
       echo "$id unproved"
