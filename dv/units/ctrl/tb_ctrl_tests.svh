@@ -1017,6 +1017,107 @@ task automatic random_apb(int transfers);
   end
 endtask
 
+// Last strobes of two contexts in one cycle, each already holding its other header
+task automatic release_pair(int first, int second, output longint unsigned release_cycle);
+  map_hdr_done = 1'b1;
+  map_hdr_done_ctx = CTX_W'(first);
+  tick();
+  map_hdr_done = 1'b0;
+  list_hdr_done = 1'b1;
+  list_hdr_done_ctx = CTX_W'(second);
+  tick();
+  list_hdr_done = 1'b0;
+  tick(3);
+  if (!m_live[first] || !m_live[second]) fail("context released before its last header");
+  release_cycle = cycle;
+  map_hdr_done = 1'b1;
+  map_hdr_done_ctx = CTX_W'(second);
+  list_hdr_done = 1'b1;
+  list_hdr_done_ctx = CTX_W'(first);
+  tick();
+  map_hdr_done  = 1'b0;
+  list_hdr_done = 1'b0;
+  if (m_live[first] || m_live[second]) fail("contexts not released together");
+endtask
+
+task automatic end_after(int ctx, int wait_cycles, ref longint unsigned end_cycle[NUM_CTX]);
+  tick(wait_cycles);
+  end_cycle[ctx] = cycle;
+  end_frame(ctx);
+endtask
+
+task automatic check_latency(int expected, ref int longest, input string what);
+  if (expected > longest) longest = expected;
+  tick(2);
+  expect_read(REG_LATENCY_LAST, 32'(expected), {"LATENCY_LAST after ", what});
+  expect_read(REG_LATENCY_MAX, 32'(longest), {"LATENCY_MAX after ", what});
+endtask
+
+// Joint releases keep the longer latency, whichever context holds it. With one
+// strobe per header kind at most two contexts can be released in a cycle, and
+// we keep a third context live with the longest running count, which must not
+// be picked because it is not released.
+task automatic test_joint_release();
+  int ctx[NUM_CTX];
+  longint unsigned end_cycle[NUM_CTX];
+  longint unsigned release_cycle;
+  int longest = 0;
+  int first;
+  if (!(MAP_EXPORT_EN && CFAR_EN)) return;
+  for (int i = 0; i < NUM_CTX; i++) begin
+    start_frame(ctx[i]);
+    if (ctx[i] != i) fail("contexts not taken in order");
+    end_after(i, 5, end_cycle);
+  end
+
+  // Context 1 alone, then taken again so that it ends after context 2
+  tick(20);
+  finish_headers(1);
+  check_latency(int'(last_header_cycle - end_cycle[1]), longest, "single release");
+  start_frame(first);
+  if (first != 1) fail("context 1 not taken again");
+  end_after(1, 30, end_cycle);
+
+  // Contexts 1 and 2 together, context 2 waiting longer, context 0 longest of all
+  tick(40);
+  release_pair(1, 2, release_cycle);
+  if (!m_live[0]) fail("context 0 released with 1 and 2");
+  check_latency(int'(release_cycle - end_cycle[2]), longest, "release of contexts 1 and 2");
+
+  // Contexts 0 and 2 together, context 0 longer
+  for (int i = 1; i < NUM_CTX; i++) begin
+    start_frame(first);
+    if (first != i) fail("contexts 1 and 2 not taken again");
+    end_after(i, 10, end_cycle);
+  end
+  tick(25);
+  release_pair(2, 0, release_cycle);
+  check_latency(int'(release_cycle - end_cycle[0]), longest, "release of contexts 0 and 2");
+
+  // Contexts 0 and 1 together, context 1 longer
+  start_frame(first);
+  if (first != 0) fail("context 0 not taken again");
+  end_after(0, 15, end_cycle);
+  tick(10);
+  release_pair(0, 1, release_cycle);
+  check_latency(int'(release_cycle - end_cycle[1]), longest, "release of contexts 0 and 1");
+
+  // Contexts 0 and 2 together, context 2 longer
+  for (int i = 0; i < NUM_CTX; i++) begin
+    start_frame(first);
+    if (first != i) fail("contexts not taken in order");
+    end_after(i, 5, end_cycle);
+  end
+  finish_headers(0);
+  check_latency(int'(last_header_cycle - end_cycle[0]), longest, "release of context 0");
+  start_frame(first);
+  if (first != 0) fail("context 0 not taken again");
+  end_after(0, 15, end_cycle);
+  release_pair(2, 0, release_cycle);
+  check_latency(int'(release_cycle - end_cycle[2]), longest, "second release of contexts 0 and 2");
+  release_all();
+endtask
+
 bit events_on = 0;
 
 // Legal framer and datapath events, chosen from the model state of each cycle
@@ -1076,6 +1177,7 @@ task automatic random_events();
 endtask
 
 task automatic test_random();
+  test_joint_release();
   for (int round = 0; round < 6; round++) begin
     events_on = 1;
     fork

@@ -10,6 +10,19 @@ module tb_refdiv;
   // the alignment to the block exponent add at most 0.75 LSB.
   localparam real TOLERANCE_LSB = 1.5;
 
+  // A bin below 2**15 in block units was stored with a smaller exponent than
+  // the block and is rounded on read. The lane leaves it 0.75 LSB of relative
+  // error at a mantissa of 2**16 and 0.5 LSB of rounding at its own scale, and
+  // both shrink with the alignment shift. As the mantissa is at least 2**15, a
+  // bin of larger component m carries at most 1.75 * m / 2**16 LSB in block
+  // units before the read adds its 0.5 LSB. Bins within a few LSB of 2**15 are
+  // left out because their shift can go either way.
+  localparam real ALIGN_MAX_MAG = 32768.0 - 4.0;
+  localparam real ALIGN_MIN_MAG = 1.0;
+  localparam real LANE_RELATIVE = 1.75 / 65536.0;
+  localparam real ALIGN_BIAS_LSB = 0.1;
+  localparam int ALIGN_MIN_COUNT = 10000;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
 
@@ -99,6 +112,9 @@ module tb_refdiv;
   int checked_bins = 0;
   real worst_error = 0.0;
   real error_sum_sq = 0.0;
+  real align_error_sum = 0.0;
+  real align_worst_excess = -1.0;
+  int align_count = 0;
   longint cycle = 0;
 
   task automatic fail(input string msg);
@@ -342,6 +358,37 @@ module tb_refdiv;
     end
   endtask
 
+  // Read rounding of bins below the block exponent
+  task automatic check_aligned(input Block b, input int k, input real stored_i, input real stored_q,
+                               input real exact_i, input real exact_q);
+    real mag_i = exact_i < 0 ? -exact_i : exact_i;
+    real mag_q = exact_q < 0 ? -exact_q : exact_q;
+    real larger = mag_i > mag_q ? mag_i : mag_q;
+    real bound;
+    real diff_i = stored_i - exact_i;
+    real diff_q = stored_q - exact_q;
+    real abs_i = diff_i < 0 ? -diff_i : diff_i;
+    real abs_q = diff_q < 0 ? -diff_q : diff_q;
+    if (larger < ALIGN_MIN_MAG || larger > ALIGN_MAX_MAG) return;
+    bound = 0.5 + LANE_RELATIVE * larger;
+    align_error_sum += diff_i + diff_q;
+    align_count += 2;
+    if (abs_i - bound > align_worst_excess) align_worst_excess = abs_i - bound;
+    if (abs_q - bound > align_worst_excess) align_worst_excess = abs_q - bound;
+    if (abs_i > bound || abs_q > bound) begin
+      fail($sformatf(
+           "ch %0d bin %0d aligned: stored %0.1f,%0.1f expected %0.3f,%0.3f bound %0.3f",
+           b.ch,
+           k,
+           stored_i,
+           stored_q,
+           exact_i,
+           exact_q,
+           bound
+           ));
+    end
+  endtask
+
   task automatic read_and_check(Block b);
     lh_cplx_t got[FFT_N];
     int peak = 0;
@@ -381,6 +428,7 @@ module tb_refdiv;
       expected_value(b, k, re, im);
       check_component(b, k, real'(got[k].i), re * unit, "I");
       check_component(b, k, real'(got[k].q), im * unit, "Q");
+      check_aligned(b, k, real'(got[k].i), real'(got[k].q), re * unit, im * unit);
       if (mag_i > peak) peak = mag_i;
       if (mag_q > peak) peak = mag_q;
       checked_bins++;
@@ -703,6 +751,22 @@ module tb_refdiv;
     wait_mapper_idle();
     repeat (10) @(negedge clk);
     check_error_count("main");
+    check_alignment_bias();
+  endtask
+
+  // Truncation instead of rounding on read shows as a mean near -0.5 LSB
+  task automatic check_alignment_bias();
+    real mean;
+    if (align_count < ALIGN_MIN_COUNT) begin
+      fail($sformatf("only %0d aligned components checked", align_count));
+      return;
+    end
+    mean = align_error_sum / real'(align_count);
+    $display("aligned components %0d, mean error %0.4f LSB, worst excess over bound %0.3f LSB",
+             align_count, mean, align_worst_excess);
+    if (mean > ALIGN_BIAS_LSB || mean < -ALIGN_BIAS_LSB) begin
+      fail($sformatf("aligned components biased by %0.4f LSB", mean));
+    end
   endtask
 
   task automatic test_table();

@@ -728,6 +728,40 @@ module tb_xform;
     abort <= 1'b0;
   endtask
 
+  // o_busy against the symbols the model holds. A symbol is in flight from its
+  // acceptance until its token or last IFFT block reaches the corner turn, and
+  // it leaves the announced queue at its first IFFT beat already. How soon
+  // o_busy falls after the last beat is not specified, so we ask for it to be
+  // low only after BUSY_SETTLE quiet cycles.
+  localparam int BUSY_SETTLE = 8;
+  int idle_cycles = 0;
+  int busy_checked = 0;
+  int idle_checked = 0;
+  int busy_errors = 0;
+
+  always @(negedge clk) begin
+    int in_flight;
+    in_flight = announced.size() - offers.size() + ((ct_beats != 0 || ct_ch != 0) ? 1 : 0);
+    if (!rst_n || in_flight != 0 || offers.size() != 0) idle_cycles = 0;
+    else if (idle_cycles < BUSY_SETTLE) idle_cycles++;
+    if (rst_n && in_flight != 0) begin
+      busy_checked++;
+      if (!busy) begin
+        if (busy_errors < 5) $error("o_busy low with %0d symbols in flight", in_flight);
+        busy_errors++;
+        errors++;
+      end
+    end
+    if (idle_cycles == BUSY_SETTLE) begin
+      idle_checked++;
+      if (busy) begin
+        if (busy_errors < 5) $error("o_busy high with no symbol held");
+        busy_errors++;
+        errors++;
+      end
+    end
+  end
+
   // No progress for this long while work is queued is a deadlock
   always @(posedge clk) begin
     if (rst_n && announced.size() != 0 && cycle - last_progress > 60000) begin
@@ -878,6 +912,10 @@ module tb_xform;
                converted, aborts_passed);
         errors++;
       end
+    end
+    if (busy_checked == 0 || idle_checked == 0) begin
+      $error("o_busy never checked (%0d busy, %0d idle cycles)", busy_checked, idle_checked);
+      errors++;
     end
     if (blocks_checked == 0) begin
       $error("no block checked");
