@@ -467,11 +467,37 @@ Detection list region
 ~~~~~~~~~~~~~~~~~~~~~
 
 Context ``k`` writes its list at ``LIST_BASE + k x 0x8000``: a 64-byte header
-followed by up to ``DET_CAP`` entries of 16 bytes in raster order (range, then
-Doppler). The detector is not built yet, and the entry and header contents will
-be fixed with it. The header follows the same two-write rule as the map
-header, with its magic 0x5444_484C, the sequence number, the entry count and
-the flags.
+followed by up to ``DET_CAP`` entries of 16 bytes, in raster order (range,
+then Doppler). The detector is not built yet, and this layout is what it will
+write.
+
+=====  ===================================================================
+Word   Entry content
+=====  ===================================================================
+0      [7:0] row (kept bin index), [24:16] Doppler bin
+1      cell power, binary32 as in the map
+2      range noise estimate (cell average of the range training cells),
+       binary32
+3      Doppler noise estimate (cell average or ordered statistic by
+       ``CFAR_CFG``), binary32
+=====  ===================================================================
+
+=====  ===================================================================
+Word   Header content
+=====  ===================================================================
+0      magic 0x5444_484C
+1      frame sequence number
+2      entries written
+3      flags, as in the map header, with ``OVERFLOW`` when detections past
+       ``DET_CAP`` were dropped
+4      ``DET_CAP``
+5      ``M``
+6      ``RANGE_START``
+7      context
+8-15   zero
+=====  ===================================================================
+
+The list header follows the same two-write rule as the map header.
 
 Frames with errors
 ~~~~~~~~~~~~~~~~~~
