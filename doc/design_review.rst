@@ -147,7 +147,7 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - high
      - Such a symbol is blank: counted as done, but its exponent entry is
        invalid, so it reads as zero and stays out of the mean.
-     - ``refdiv_main`` (blank flag), ``ctdma_random`` and ``ctdma_drops`` (blank symbols out of the mean)
+     - ``top_blank_clutter`` (every fourth symbol blank, clutter removal on, no ghosts), ``refdiv_main``, ``ctdma_random``
    * - DR18
      - A frame's map is overwritten by a later frame of the same context about
        1.85 ms after it completes, and the header written last still shows

@@ -37,6 +37,7 @@ class lh_scene;
   bit dmrs_en = 1'b1;
   int data_code = 4;
   int reserved_bins[$];
+  int blank_symbols[$];
 
   int unsigned seed;
 
@@ -215,6 +216,7 @@ class lh_scene;
     int slot_symbol;
 
     sc = '0;
+    if (symbol inside {blank_symbols}) return sc;
     if (!active(bin)) return sc;
 
     slot_symbol = symbol % SLOT_SYMBOLS;

@@ -1620,6 +1620,154 @@ module tb_isac;
     check_counters(256, 0, 0, 0);
   endtask
 
+  function automatic real map_word(int ctx, int num_symbols, int row, int column);
+    logic [127:0] word;
+    word = u_mem.peek(
+        64'(MAP_BASE + 40'(ctx) * MAP_CTX_STRIDE + 40'(4 * (row * num_symbols + column))));
+    return $bitstoreal(lh_tlm::binary32_to_bits64(word[32*(column%4)+:32]));
+  endfunction
+
+  // The cell a block would write if blank symbols went into the clutter mean
+  // as zeros. Blank profiles are zero in the model, so the plain sum works.
+  function automatic real mean_fault_cell(lh_tlm tlm, int row, int column);
+    real mean_re;
+    real mean_im;
+    real sum_re;
+    real sum_im;
+    real angle;
+    real x_re;
+    real x_im;
+    real power;
+    int  m;
+    m = tlm.num_symbols;
+    power = 0.0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      mean_re = 0.0;
+      mean_im = 0.0;
+      for (int s = 0; s < m; s++) begin
+        mean_re += tlm.profile_re[tlm.index(s, c, row)];
+        mean_im += tlm.profile_im[tlm.index(s, c, row)];
+      end
+      mean_re /= m;
+      mean_im /= m;
+      sum_re = 0.0;
+      sum_im = 0.0;
+      for (int s = 0; s < m; s++) begin
+        if (!tlm.processed(s)) continue;
+        x_re  = tlm.profile_re[tlm.index(s, c, row)] - mean_re;
+        x_im  = tlm.profile_im[tlm.index(s, c, row)] - mean_im;
+        angle = -2.0 * lh_scene::PI * s * column / m;
+        sum_re += x_re * $cos(angle) - x_im * $sin(angle);
+        sum_im += x_re * $sin(angle) + x_im * $cos(angle);
+      end
+      power += sum_re * sum_re + sum_im * sum_im;
+    end
+    return power;
+  endfunction
+
+  // Every fourth symbol blank with clutter removal on. A blank symbol left in
+  // the clutter mean would leave a residue on the other symbols of the
+  // stationary row, which shows as ghosts at Doppler bins M/4, M/2 and 3M/4.
+  task automatic test_blank_clutter();
+    localparam int M = 128;
+    localparam real GHOST_MARGIN_DB = 10.0;
+    lh_scene scene;
+    frame_rec f;
+    int blank_count;
+    int target_rows[$];
+    int target_columns[$];
+    int row;
+    int column;
+    int peak_row;
+    int peak_column;
+    real noise;
+    real limit;
+    real value;
+    real fault;
+
+    scene = new(21);
+    scene.add_standard_targets();
+    scene.marker_offset = MARKER_OFFSET;
+    for (int m = 0; m < M; m += 4) scene.blank_symbols.push_back(m);
+    scene.finish();
+    start_block();
+    model_clutter = 1'b1;
+    cfg_extra[FCFG_CLUTTER_EN] = 1'b1;
+    run_frames(scene, '{M}, '{0}, 1'b0, 1'b0);
+    wait_frames_checked(DRAIN_LIMIT);
+    check_counters(M, 0, 0, 0);
+
+    f = frames[0];
+    blank_count = 0;
+    for (int m = 0; m < M; m++) if (f.tlm.blank[m]) blank_count++;
+    $display("model: %0d blank symbols of %0d", blank_count, M);
+    if (blank_count != M / 4)
+      fail($sformatf("model saw %0d blank symbols, expected %0d", blank_count, M / 4));
+    if (!f.checked || f.ctx < 0) begin
+      fail("frame has no map to check for ghosts");
+      return;
+    end
+
+    // Moving targets in their nominal bins
+    for (int p = 0; p < NUM_TARGETS; p++) begin
+      target_rows.push_back(scene.expected_row(p, 0));
+      target_columns.push_back(scene.expected_column(p, M));
+      if (scene.velocity[p] == 0.0) continue;
+      peak_row = target_rows[p];
+      peak_column = target_columns[p];
+      for (int dr = -PEAK_RADIUS; dr <= PEAK_RADIUS; dr++)
+      for (int dd = -PEAK_RADIUS; dd <= PEAK_RADIUS; dd++) begin
+        row = target_rows[p] + dr;
+        column = (target_columns[p] + dd + M) % M;
+        if (map_word(f.ctx, M, row, column) > map_word(f.ctx, M, peak_row, peak_column)) begin
+          peak_row = row;
+          peak_column = column;
+        end
+      end
+      if (peak_row != target_rows[p] || peak_column != target_columns[p])
+        fail($sformatf(
+             "target %0d: peak at (%0d, %0d), nominal bin (%0d, %0d)",
+             p,
+             peak_row,
+             peak_column,
+             target_rows[p],
+             target_columns[p]
+             ));
+    end
+
+    // Ghost cells on the stationary row
+    noise = f.tlm.noise_floor(target_rows, target_columns, NOISE_GUARD);
+    limit = noise * 10.0 ** (GHOST_MARGIN_DB / 10.0);
+    row   = target_rows[2];
+    for (int quarter = 1; quarter < 4; quarter++) begin
+      column = quarter * M / 4;
+      value  = map_word(f.ctx, M, row, column);
+      fault  = mean_fault_cell(f.tlm, row, column);
+      $display(
+          "ghost cell (%0d, %0d): %.2f dB over the noise floor, model %.2f dB, blanks in the mean %.2f dB",
+          row, column, 10.0 * $log10(value / noise), 10.0 * $log10
+          (f.tlm.map_cell(row, column) / noise), 10.0 * $log10(fault / noise));
+      if (!(value < limit))
+        fail($sformatf(
+             "ghost at (%0d, %0d): %g, limit %g (noise %g + %.0f dB)",
+             row,
+             column,
+             value,
+             limit,
+             noise,
+             GHOST_MARGIN_DB
+             ));
+      if (!(fault > limit))
+        fail($sformatf(
+             "ghost check at (%0d, %0d) cannot fail: blanks in the mean give only %g, limit %g",
+             row,
+             column,
+             fault,
+             limit
+             ));
+    end
+  endtask
+
   // A near reflector that clips the receive samples. Its range sidelobes bury
   // the 10 m target, so the reflector itself is checked instead.
   task automatic test_near();
@@ -1679,6 +1827,7 @@ module tb_isac;
       "top_clutter": test_clutter();
       "top_near": test_near();
       "top_bad_ref": test_bad_ref();
+      "top_blank_clutter": test_blank_clutter();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);

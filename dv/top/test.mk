@@ -2,7 +2,7 @@ tb_isac_SRC := -f rtl/lh_isac.f dv/models/lh_dv_pkg.sv dv/models/lh_radio.sv dv/
   dv/models/lh_apb_host.sv dv/models/lh_axi_mem.sv dv/top/tb_isac.sv
 
 TOP_TESTS := top_scene_m128 top_scene_m512 top_flen_change top_reset top_abort top_late_ref \
-  top_axi_error top_masked top_clutter top_near top_bad_ref
+  top_axi_error top_masked top_clutter top_near top_bad_ref top_blank_clutter
 TESTS += $(TOP_TESTS)
 $(foreach t,$(TOP_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
 
