@@ -47,6 +47,6 @@ Open points
 * A block made blank only by zero scale registers or coefficients is covered
   by the design (an all-zero block is blank) but by no directed test. The
   top-level blank-symbol test uses zero-power references.
-* CI takes about 16 minutes on an 8-core machine (lint, elab, 87 tests and
+* CI takes about 16 minutes on an 8-core machine (lint, elab, 88 tests and
   the 30 mutation rows), over the ten-minute aim. The two longest tests are
   the 512-symbol end-to-end runs at about 6 minutes each.
