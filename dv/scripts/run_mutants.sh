@@ -12,7 +12,6 @@ run_one() {
   local dir=$work/$id
   mkdir -p "$dir"
   cp -r rtl dv Makefile "$dir"/
-  cp -r rtl "$dir/gold"
   if ! python3 dv/scripts/apply_mutant.py "$dir/$file" "$old" "$new"
   then
     echo "$id gone"; return
@@ -20,6 +19,7 @@ run_one() {
 
   # Rows with an equivalence proof: gold/ is the design, rtl/ the mutant
   if [ -f "dv/mutants/$id.eqy" ]; then
+    cp -r rtl "$dir/gold"
     # eqy drives its partitions through make, so the outer make's flags and
     # jobserver are kept away from it. Its verdict is a file named after the
     # status (eqy/PASS), and only PASS exits 0.
