@@ -276,7 +276,7 @@ Offset   Name                     Access  Description
 0x03C    ``MAP_BASE_HI``          RW      map region base [39:32] (base)
 0x040    ``LIST_BASE_LO``         RW      detection list base [31:12] (base)
 0x044    ``LIST_BASE_HI``         RW      detection list base [39:32] (base)
-0x050    ``CFAR_CFG``             RW      detector mode and rank (config)
+0x050    ``CFAR_CFG``             RW      detector mode, rank, guard and training (config)
 0x054    ``CFAR_ALPHA``           RW      detector scales (config)
 0x058    ``CFAR_RANGE``           RW      detector range limits (config)
 0x05C    ``DET_CAP``              RW      detection list cap (config)
@@ -344,10 +344,15 @@ Register           Bits     Reset  Field
 ``CG_CTRL``        [2]      0      force the detector clock on
 ``*_BASE_LO``      [31:12]  0      base address bits [31:12]; bits [11:0] read 0
 ``*_BASE_HI``      [7:0]    0      base address bits [39:32]
-``CFAR_CFG``       [0]      0      mode: 0 = cell average, 1 = ordered statistic
-``CFAR_CFG``       [7:4]    0      rank ``K`` for the ordered statistic
-``CFAR_ALPHA``     [15:0]   0      ``ALPHA_R``, unsigned 8.8
-``CFAR_ALPHA``     [31:16]  0      ``ALPHA_D``, unsigned 8.8
+``CFAR_CFG``       [0]      0      ``MODE``: 0 = cell average, 1 = ordered statistic
+``CFAR_CFG``       [8:4]    12     ``K``: rank of the ordered statistic, 1 to
+                                   2 x ``TRAIN_D``
+``CFAR_CFG``       [13:12]  2      ``GUARD_R``: guard rows each side, 0 to 2
+``CFAR_CFG``       [18:16]  4      ``TRAIN_R``: training rows each side, 1 to 4
+``CFAR_CFG``       [22:20]  4      ``GUARD_D``: guard cells each side, 0 to 4
+``CFAR_CFG``       [27:24]  8      ``TRAIN_D``: training cells each side, 1 to 8
+``CFAR_ALPHA``     [15:0]   0x200  ``ALPHA_R``, unsigned 8.8
+``CFAR_ALPHA``     [31:16]  0x100  ``ALPHA_D``, unsigned 8.8
 ``CFAR_RANGE``     [7:0]    0      ``MIN_RANGE``
 ``CFAR_RANGE``     [15:8]   255    ``MAX_RANGE``
 ``DET_CAP``        [10:0]   256    list cap, 1 to 1024; others refused
@@ -364,8 +369,9 @@ Register           Bits     Reset  Field
 Counters are 32 bits, count from 0 after reset and wrap. A 64-bit counter is
 read low half first: reading ``_LO`` captures the high half, which the next
 read of ``_HI`` returns. The frame latency is counted from the cycle the last
-useful sample of the frame is accepted to the cycle the frame's context is
-released.
+useful sample of the frame is accepted to the cycle the write response of the
+frame's final list header is accepted. A build without the detector ends the
+count at the final map header's response instead.
 
 The scale registers hold the inverse of the constellation normalisation, and
 with it any power offset between DMRS and data. Codes 6 to 15 are free for
@@ -380,6 +386,9 @@ Each case below gets ``PSLVERR`` and leaves every register and table as it was:
   read-only register;
 * ``FRAME_CFG.FLEN`` = 3, ``RANGE_START`` above 768, ``CP_COUNT`` of 0 or above
   64, ``DET_CAP`` of 0 or above 1024;
+* a ``CFAR_CFG`` write with ``GUARD_R`` above 2, ``TRAIN_R`` of 0 or above 4,
+  ``GUARD_D`` above 4, ``TRAIN_D`` of 0 or above 8, or ``K`` of 0 or above
+  2 x ``TRAIN_D`` of the same write, whatever the mode;
 * ``MARKER_OFFSET``, ``CP_COUNT`` or a CP table entry while ``STATUS.RUNNING``
   is set;
 * a base address register while any context is live (``STATUS.CTX_LIVE`` not
@@ -468,18 +477,17 @@ Detection list region
 
 Context ``k`` writes its list at ``LIST_BASE + k x 0x8000``: a 64-byte header
 followed by up to ``DET_CAP`` entries of 16 bytes, in raster order (range,
-then Doppler). The detector is not built yet, and this layout is what it will
-write.
+then Doppler). Entry ``i`` is at offset ``64 + i x 16``. Detection describes
+what makes an entry.
 
 =====  ===================================================================
 Word   Entry content
 =====  ===================================================================
 0      [7:0] row (kept bin index), [24:16] Doppler bin
 1      cell power, binary32 as in the map
-2      range noise estimate (cell average of the range training cells),
-       binary32
-3      Doppler noise estimate (cell average or ordered statistic by
-       ``CFAR_CFG``), binary32
+2      range training sum ``SR``, binary32 in the units of the map
+3      Doppler statistic ``SD`` (training sum, or the ``K``-th smallest
+       training cell), binary32 in the units of the map
 =====  ===================================================================
 
 =====  ===================================================================
@@ -494,10 +502,17 @@ Word   Header content
 5      ``M``
 6      ``RANGE_START``
 7      context
-8-15   zero
+8      detections found, written or not
+9-15   zero
 =====  ===================================================================
 
-The list header follows the same two-write rule as the map header.
+The list header follows the same two-write rule as the map header. The
+opening header has words 2, 3 and 8 zero and the other words as in the final
+header. Entries are written in order, after the opening header's response, in
+bursts of 1 to 16 beats that never cross a 4 KB boundary. How entries are
+grouped into bursts is free. The final header is written after the response
+of the last entry. A frame with headers only gets the two headers and no
+entry.
 
 Frames with errors
 ~~~~~~~~~~~~~~~~~~
@@ -508,6 +523,68 @@ are set in the final header, and no row is written, because the corner-turn
 region may still hold an older frame's samples. A failed read beat is used as
 zero and a failed map write is not retried. In both cases the frame runs to
 the end and ``AXI_ERROR`` is set in its header. The next frame starts clean.
+A failed entry write is not retried either, and the list runs to its final
+header, which has ``AXI_ERROR`` set. Each header carries the frame's flags as
+they stand when it is written, so the map header of a frame does not show an
+error of a list write that came after it, and the other way round.
+
+Detection
+---------
+
+The detector works on the map cells of a frame as the Doppler engine produces
+them, whether or not the map export is built, and it is configured by the
+frame's snapshot of ``CFAR_CFG``, ``CFAR_ALPHA``, ``CFAR_RANGE`` and
+``DET_CAP``. Rows are ``n = 0 .. 255`` (kept bins), Doppler bins ``d = 0 ..
+M - 1``, and Doppler indices are taken modulo ``M``.
+
+All arithmetic is on integers. Each binary32 cell ``P`` is turned into its
+fixed-point form ``X = P x 2^(4 - 2E)``, where ``E`` is the frame exponent
+(map header word 3). The Doppler engine produces every cell as an integer
+multiple of ``2^(2E - 4)`` below ``2^62`` before rounding to 24 significant
+bits, so ``X`` is an exact integer of at most 63 bits. Bits of ``X`` below
+``2^0`` are dropped, which can only happen for frame exponents below -60.
+
+A cell ``(n, d)`` is a detection when all four tests below pass:
+
+1. Range test, ``256 x X(n, d) > ALPHA_R x SR``. The range training sum
+   ``SR`` is the sum of the lower side, rows ``n - GUARD_R - TRAIN_R .. n -
+   GUARD_R - 1``, and the upper side, rows ``n + GUARD_R + 1 .. n + GUARD_R +
+   TRAIN_R``, all in column ``d``. A side that does not lie whole inside rows
+   0 to 255 is replaced by the other side, so near the edges ``SR`` is twice
+   one side.
+2. Doppler test, ``256 x X(n, d) > ALPHA_D x SD``. The training cells are
+   ``(n, d - GUARD_D - j)`` and ``(n, d + GUARD_D + j)`` for ``j = 1 ..
+   TRAIN_D``, circular in Doppler. With ``MODE`` 0, ``SD`` is their sum. With
+   ``MODE`` 1, ``SD`` is the ``K``-th smallest of the ``2 x TRAIN_D`` values
+   (``K`` = 1 is the smallest), counting equal values separately.
+3. Peak test. ``X(n, d)`` is larger than each neighbour that comes before it
+   in raster order and at least as large as each neighbour that comes after
+   it. The neighbours are the cells ``(n + a, d + b)`` for ``a, b`` in -1, 0,
+   1, not both 0, with Doppler circular and rows outside 0 to 255 left out.
+   Raster order compares the row, then the Doppler index 0 to ``M - 1``, so
+   for ``d = 0`` the neighbour at ``M - 1`` comes after it. A plateau of equal
+   cells is thus reported once, at its first cell in raster order.
+4. Row test, ``MIN_RANGE <= n <= MAX_RANGE``.
+
+The scales hold the inverse of the training count, so an average threshold
+of ``T`` times the mean is ``ALPHA_R = 256 x T / (2 x TRAIN_R)``. For
+example, a 12 dB range threshold over 8 training rows is ``ALPHA_R =
+0x0200``. With ``ALPHA`` at zero a test passes for every nonzero cell.
+
+Detections are numbered in raster order. The first ``DET_CAP`` are written
+to the list as entries, and later ones are only counted in header word 8.
+When any is left out, the final header has ``OVERFLOW`` set and
+``LIST_OVERFLOW`` is raised once for the frame. Entry words 2 and 3 are
+``SR x 2^(2E - 4)`` and ``SD x 2^(2E - 4)`` rounded to binary32 (round to
+nearest even), so in ordered-statistic mode word 3 is exactly the chosen
+training cell. A frame with headers only has no cells, and its list holds no
+entry.
+
+The detector takes one cell per clock and keeps up with the Doppler engine at
+full rate. It decides row ``n`` once row ``n + 6`` has arrived, whatever
+the guard and training settings, and the last six rows after the frame's last
+cell, so the list of a 512-symbol frame is complete a few thousand clocks
+after its last map row.
 
 Interrupts
 ----------
@@ -584,6 +661,8 @@ Simultaneous requests
      - every event is counted
    * - responses of different IDs
      - any order, accepted as they come
+   * - final map header and final list header of one frame
+     - either order; the context is released after both responses
 
 Numerics
 --------
@@ -718,10 +797,11 @@ Clock gating and measurement
 ----------------------------
 
 The shared engine and the Doppler engine are clocked only in cycles where they
-advance. The shared engine runs 2048 clocks for each 2740-clock symbol at full
+advance, and the detector only while it holds cells not yet decided or a list
+not yet finished. The shared engine runs 2048 clocks for each 2740-clock symbol at full
 rate, plus a flush of its pipeline at the end of each frame, and the Doppler
 engine runs ``4 x 256 x M`` clocks per frame plus a flush. ``CG_CTRL`` forces
-either clock on for debug, and ``i_test_en`` forces every gate open. The
+each clock on for debug, and ``i_test_en`` forces every gate open. The
 enabled-cycle counters give the load over any interval, and the requirements
 bound it at 80% for the shared engine and 45% for the Doppler engine at full
 rate.

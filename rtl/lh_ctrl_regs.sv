@@ -158,8 +158,15 @@ module lh_ctrl_regs
     cfg.scale[3] = SCALE_QAM64;
     cfg.scale[4] = SCALE_QAM256;
     cfg.scale[5] = SCALE_QAM1024;
-    cfg.cfar_max_range = '1;
-    cfg.det_cap = 11'd256;
+    cfg.cfar.k = CFAR_K_RESET;
+    cfg.cfar.guard_r = 2'(GUARD_R_MAX);
+    cfg.cfar.train_r = 3'(TRAIN_R_MAX);
+    cfg.cfar.guard_d = 3'(GUARD_D_MAX);
+    cfg.cfar.train_d = 4'(TRAIN_D_MAX);
+    cfg.cfar.alpha_r = ALPHA_R_RESET;
+    cfg.cfar.alpha_d = ALPHA_D_RESET;
+    cfg.cfar.max_range = '1;
+    cfg.cfar.det_cap = DET_CAP_RESET;
     return cfg;
   endfunction
 
@@ -353,12 +360,12 @@ module lh_ctrl_regs
       SEL_LIST_BASE_LO: read_value[31:12] = list_base_r[19:0];
       SEL_LIST_BASE_HI: read_value[7:0] = list_base_r[BASE_LO_W-1:20];
       SEL_CFAR_CFG: begin
-        read_value[0]   = shadow_r.cfar_mode;
-        read_value[7:4] = shadow_r.cfar_k;
+        read_value[0]   = shadow_r.cfar.os_mode;
+        read_value[8:4] = shadow_r.cfar.k;
       end
-      SEL_CFAR_ALPHA: read_value = {shadow_r.cfar_alpha_d, shadow_r.cfar_alpha_r};
-      SEL_CFAR_RANGE: read_value[15:0] = {shadow_r.cfar_max_range, shadow_r.cfar_min_range};
-      SEL_DET_CAP: read_value[10:0] = shadow_r.det_cap;
+      SEL_CFAR_ALPHA: read_value = {shadow_r.cfar.alpha_d, shadow_r.cfar.alpha_r};
+      SEL_CFAR_RANGE: read_value[15:0] = {shadow_r.cfar.max_range, shadow_r.cfar.min_range};
+      SEL_DET_CAP: read_value[10:0] = shadow_r.cfar.det_cap;
       SEL_COEF_ADDR: begin
         read_value[BIN_W-1:0] = coef_index_r;
         read_value[16] = coef_bank_r;
@@ -441,18 +448,18 @@ module lh_ctrl_regs
           SEL_RANGE_START: shadow_r.range_start <= i_apb_pwdata[BIN_W-1:0];
           SEL_SCALE: shadow_r.scale[decode_r.index[3:0]] <= i_apb_pwdata[SCALE_W-1:0];
           SEL_CFAR_CFG: begin
-            shadow_r.cfar_mode <= i_apb_pwdata[0];
-            shadow_r.cfar_k <= i_apb_pwdata[7:4];
+            shadow_r.cfar.os_mode <= i_apb_pwdata[0];
+            shadow_r.cfar.k <= i_apb_pwdata[8:4];
           end
           SEL_CFAR_ALPHA: begin
-            shadow_r.cfar_alpha_r <= i_apb_pwdata[15:0];
-            shadow_r.cfar_alpha_d <= i_apb_pwdata[31:16];
+            shadow_r.cfar.alpha_r <= i_apb_pwdata[15:0];
+            shadow_r.cfar.alpha_d <= i_apb_pwdata[31:16];
           end
           SEL_CFAR_RANGE: begin
-            shadow_r.cfar_min_range <= i_apb_pwdata[7:0];
-            shadow_r.cfar_max_range <= i_apb_pwdata[15:8];
+            shadow_r.cfar.min_range <= i_apb_pwdata[7:0];
+            shadow_r.cfar.max_range <= i_apb_pwdata[15:8];
           end
-          SEL_DET_CAP: shadow_r.det_cap <= i_apb_pwdata[10:0];
+          SEL_DET_CAP: shadow_r.cfar.det_cap <= i_apb_pwdata[10:0];
           default: ;
         endcase
       end

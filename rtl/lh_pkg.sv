@@ -78,6 +78,19 @@ package lh_pkg;
   localparam int DET_CAP_MAX = 1024;
   localparam logic [31:0] MAP_HDR_MAGIC = 32'h5052_484C;
   localparam logic [31:0] LIST_HDR_MAGIC = 32'h5444_484C;
+  localparam int LIST_ENTRY_BYTES = 16;
+
+  // Detector limits and number formats
+  localparam int GUARD_R_MAX = 2;
+  localparam int TRAIN_R_MAX = 4;
+  localparam int GUARD_D_MAX = 4;
+  localparam int TRAIN_D_MAX = 8;
+  localparam int CFAR_ROWS = 2 * (GUARD_R_MAX + TRAIN_R_MAX) + 1;
+  localparam int CFAR_X_W = 63;
+  localparam int CFAR_SUM_W = CFAR_X_W + 4;
+  localparam int ALPHA_W = 16;
+  localparam int ALPHA_FRAC_W = 8;
+  localparam int DET_CAP_W = 11;
 
   typedef enum logic [1:0] {
     FLEN_128 = 2'd0,
@@ -114,6 +127,21 @@ package lh_pkg;
     logic valid;
   } lh_frame_flags_t;
 
+  // Detector settings (CFAR_CFG, CFAR_ALPHA, CFAR_RANGE, DET_CAP)
+  typedef struct packed {
+    logic os_mode;
+    logic [4:0] k;
+    logic [1:0] guard_r;
+    logic [2:0] train_r;
+    logic [2:0] guard_d;
+    logic [3:0] train_d;
+    logic [ALPHA_W-1:0] alpha_r;
+    logic [ALPHA_W-1:0] alpha_d;
+    logic [RANGE_W-1:0] min_range;
+    logic [RANGE_W-1:0] max_range;
+    logic [DET_CAP_W-1:0] det_cap;
+  } lh_cfar_cfg_t;
+
   // Configuration snapshot taken by a frame context at its start
   typedef struct packed {
     lh_flen_e flen;
@@ -124,13 +152,7 @@ package lh_pkg;
     logic win_en;
     logic win_bank;
     logic [NUM_SCALES-1:0][SCALE_W-1:0] scale;
-    logic cfar_mode;
-    logic [3:0] cfar_k;
-    logic [15:0] cfar_alpha_r;
-    logic [15:0] cfar_alpha_d;
-    logic [RANGE_W-1:0] cfar_min_range;
-    logic [RANGE_W-1:0] cfar_max_range;
-    logic [10:0] det_cap;
+    lh_cfar_cfg_t cfar;
     logic [SEQ_W-1:0] seq;
   } lh_ctx_cfg_t;
 
@@ -186,6 +208,17 @@ package lh_pkg;
     logic row_last;
     logic frame_last;
   } lh_cell_tag_t;
+
+  // One detection, from the detector's decision pipeline to its list writer.
+  // Sums are in the fixed-point form of the cells (cell x 2^(4 - 2 x frame
+  // exponent)).
+  typedef struct packed {
+    logic [RANGE_W-1:0] row;
+    logic [SYM_W-1:0] doppler;
+    logic [CELL_W-1:0] power;
+    logic [CFAR_SUM_W-1:0] range_sum;
+    logic [CFAR_SUM_W-1:0] doppler_stat;
+  } lh_det_t;
 
   // Write burst request of a DMA client
   typedef struct packed {
@@ -277,6 +310,14 @@ package lh_pkg;
   localparam int FCFG_WIN_EN = 12;
   localparam int FCFG_WIN_BANK = 13;
 
+  // CFAR_CFG fields
+  localparam int CCFG_MODE = 0;
+  localparam int CCFG_K_LSB = 4;
+  localparam int CCFG_GUARD_R_LSB = 12;
+  localparam int CCFG_TRAIN_R_LSB = 16;
+  localparam int CCFG_GUARD_D_LSB = 20;
+  localparam int CCFG_TRAIN_D_LSB = 24;
+
   // CG_CTRL bits
   localparam int CG_XFORM_FORCE = 0;
   localparam int CG_DOPPLER_FORCE = 1;
@@ -288,6 +329,12 @@ package lh_pkg;
   localparam logic [SCALE_W-1:0] SCALE_QAM64 = 16'd6636;
   localparam logic [SCALE_W-1:0] SCALE_QAM256 = 16'd13351;
   localparam logic [SCALE_W-1:0] SCALE_QAM1024 = 16'd26742;
+
+  // Detector reset settings
+  localparam logic [4:0] CFAR_K_RESET = 5'd12;
+  localparam logic [ALPHA_W-1:0] ALPHA_R_RESET = 16'h0200;
+  localparam logic [ALPHA_W-1:0] ALPHA_D_RESET = 16'h0100;
+  localparam logic [DET_CAP_W-1:0] DET_CAP_RESET = 11'd256;
 
   localparam logic [CP_LEN_W-1:0] CP_LONG = 8'd136;
   localparam logic [CP_LEN_W-1:0] CP_NORMAL = 8'd72;

@@ -93,8 +93,8 @@ function automatic lh_ctx_cfg_t cfg_at_reset();
   cfg.scale[3] = 16'd6636;
   cfg.scale[4] = 16'd13351;
   cfg.scale[5] = 16'd26742;
-  cfg.cfar_max_range = 8'd255;
-  cfg.det_cap = 11'd256;
+  cfg.cfar.max_range = 8'd255;
+  cfg.cfar.det_cap = 11'd256;
   return cfg;
 endfunction
 
@@ -295,12 +295,12 @@ function automatic bit [31:0] m_read(reg_t r);
     K_BASE_LO: v[31:12] = m_base[r.index][31:12];
     K_BASE_HI: v[7:0] = m_base[r.index][39:32];
     K_CFAR_CFG: begin
-      v[0]   = m_shadow.cfar_mode;
-      v[7:4] = m_shadow.cfar_k;
+      v[0]   = m_shadow.cfar.os_mode;
+      v[7:4] = m_shadow.cfar.k;
     end
-    K_CFAR_ALPHA: v = {m_shadow.cfar_alpha_d, m_shadow.cfar_alpha_r};
-    K_CFAR_RANGE: v[15:0] = {m_shadow.cfar_max_range, m_shadow.cfar_min_range};
-    K_DET_CAP: v[10:0] = m_shadow.det_cap;
+    K_CFAR_ALPHA: v = {m_shadow.cfar.alpha_d, m_shadow.cfar.alpha_r};
+    K_CFAR_RANGE: v[15:0] = {m_shadow.cfar.max_range, m_shadow.cfar.min_range};
+    K_DET_CAP: v[10:0] = m_shadow.cfar.det_cap;
     K_COEF_ADDR: v = {15'd0, m_coef_bank, 6'd0, m_coef_index};
     K_WIN_ADDR: v = {15'd0, m_win_bank, 7'd0, m_win_index};
     K_SCALE: v[15:0] = m_shadow.scale[r.index];
@@ -340,18 +340,18 @@ function automatic void m_write(reg_t r, bit [31:0] d, ref bit commit, ref bit a
     K_BASE_LO: m_base[r.index][31:12] = d[31:12];
     K_BASE_HI: m_base[r.index][39:32] = d[7:0];
     K_CFAR_CFG: begin
-      m_shadow.cfar_mode = d[0];
-      m_shadow.cfar_k = d[7:4];
+      m_shadow.cfar.os_mode = d[0];
+      m_shadow.cfar.k = d[7:4];
     end
     K_CFAR_ALPHA: begin
-      m_shadow.cfar_alpha_r = d[15:0];
-      m_shadow.cfar_alpha_d = d[31:16];
+      m_shadow.cfar.alpha_r = d[15:0];
+      m_shadow.cfar.alpha_d = d[31:16];
     end
     K_CFAR_RANGE: begin
-      m_shadow.cfar_min_range = d[7:0];
-      m_shadow.cfar_max_range = d[15:8];
+      m_shadow.cfar.min_range = d[7:0];
+      m_shadow.cfar.max_range = d[15:8];
     end
-    K_DET_CAP: m_shadow.det_cap = d[10:0];
+    K_DET_CAP: m_shadow.cfar.det_cap = d[10:0];
     K_COEF_ADDR: begin
       m_coef_index = d[9:0];
       m_coef_bank  = d[16];

@@ -534,7 +534,7 @@ task automatic test_snapshots();
       if (ctx != f) fail($sformatf("frame %0d took context %0d", f, ctx));
       written[f] = cfg;
       if (ctx_cfg[ctx].range_start !== cfg.range_start || ctx_cfg[ctx].scale !== cfg.scale
-          || ctx_cfg[ctx].det_cap !== cfg.det_cap) begin
+          || ctx_cfg[ctx].cfar.det_cap !== cfg.cfar.det_cap) begin
         fail($sformatf("context %0d snapshot differs from the registers written", ctx));
       end
       if (ctx_cfg[ctx].seq !== m_seq) fail("snapshot sequence number");
