@@ -51,8 +51,10 @@ $(BUILD)/elab/%.ok: rtl/*.sv rtl/*.f
 	awk -f syn/undriven.awk $(BUILD)/elab/$*.il
 	@touch $@
 
-# Simulation: one binary per testbench top, one run per test. A test.mk sets
-# <top>_SRC for each top and <test>_TOP, <test>_ARGS (and optionally
+# Simulation: one binary per testbench build, one run per test. A test.mk sets
+# <top>_SRC for each build (and optionally <top>_MODULE, the top module when it
+# differs from the build name, and <top>_FLAGS, extra Verilator options such
+# as parameter overrides) and <test>_TOP, <test>_ARGS (and optionally
 # <test>_SEED, <test>_TIMEOUT, and <test>_POST, a command run from the
 # repository root after a clean simulation that must also exit 0).
 SIM_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh)
@@ -62,7 +64,7 @@ define BUILD_template
 $(BUILD)/sim/$(1)/V$(1): $$(SIM_DEPS)
 	@mkdir -p $$(dir $$@)
 	@echo "build $(1)"
-	@$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $$($(1)_SRC) --top-module $(1) \
+	@$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $$($(1)_FLAGS) $$($(1)_SRC) --top-module $$(or $$($(1)_MODULE),$(1)) \
 	  -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1 || (tail -40 $$(dir $$@)build.log; exit 1)
 endef
 $(foreach top,$(TOPS),$(eval $(call BUILD_template,$(top))))
