@@ -10,21 +10,21 @@
 module lh_cfar_core
   import lh_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_start,
-    input  lh_flen_e                i_flen,
-    input  logic signed [EXP_W-1:0] i_frame_exp,
-    input  lh_cfar_cfg_t            i_cfg,
-    input  logic                    i_cell_valid,
-    output logic                    o_cell_ready,
-    input  logic        [CELL_W-1:0] i_cell_data,
-    input  lh_cell_tag_t            i_cell_tag,
-    output logic                    o_det_valid,
-    input  logic                    i_det_ready,
-    output lh_det_t                 o_det,
-    output logic                    o_done,
-    output logic                    o_pending
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,
+    input  lh_flen_e                  i_flen,
+    input  logic signed  [ EXP_W-1:0] i_frame_exp,
+    input  lh_cfar_cfg_t              i_cfg,
+    input  logic                      i_cell_valid,
+    output logic                      o_cell_ready,
+    input  logic         [CELL_W-1:0] i_cell_data,
+    input  lh_cell_tag_t              i_cell_tag,
+    output logic                      o_det_valid,
+    input  logic                      i_det_ready,
+    output lh_det_t                   o_det,
+    output logic                      o_done,
+    output logic                      o_pending
 );
 
   localparam int NUM_RAMS = CFAR_ROWS + 1;
@@ -99,9 +99,9 @@ module lh_cfar_core
       default:  m_r <= M_W'(512);
     endcase
     m_last_r <= COL_W'(flen_symbols(i_flen) - 1);
-    bias_r <= BIAS_W'(BIAS_BASE) + (BIAS_W'(i_frame_exp) <<< 1);
-    rank_r <= RANK_W'(cfg_r.k - 5'd1);
-    reach_r <= 4'(cfg_r.guard_r) + 4'(cfg_r.train_r);
+    bias_r   <= BIAS_W'(BIAS_BASE) + (BIAS_W'(i_frame_exp) <<< 1);
+    rank_r   <= RANK_W'(cfg_r.k - 5'd1);
+    reach_r  <= 4'(cfg_r.guard_r) + 4'(cfg_r.train_r);
     for (int k = 1; k <= HALF_ROWS; k++) begin
       train_row_r[k] <= (k > int'(cfg_r.guard_r)) && (k <= int'(cfg_r.guard_r) + int'(cfg_r.train_r));
     end
@@ -138,7 +138,7 @@ module lh_cfar_core
       if (accept && i_cell_tag.frame_last) in_done_r <= 1'b1;
       if (accept && i_cell_tag.row_last) begin
         rows_in_r <= rows_in_r + 1'b1;
-        wr_ram_r <= (wr_ram_r == RAM_IDX_W'(NUM_RAMS - 1)) ? '0 : wr_ram_r + 1'b1;
+        wr_ram_r  <= (wr_ram_r == RAM_IDX_W'(NUM_RAMS - 1)) ? '0 : wr_ram_r + 1'b1;
       end
     end
   end
@@ -181,7 +181,8 @@ module lh_cfar_core
     row_ok = (dec_row_r >= ROW_CNT_W'(cfg_r.min_range)) && (dec_row_r <= ROW_CNT_W'(cfg_r.max_range));
   end
 
-  // Role of each RAM in the pass: offset r from row n, 7 is the row being written
+  // Role of each RAM in the pass, by its row offset from n. The fourteenth RAM
+  // (offset 7) takes row n + 7 and is not read.
   always_comb begin
     for (int j = 0; j < NUM_RAMS; j++) begin
       int offset;
@@ -311,7 +312,7 @@ module lh_cfar_core
   end
 
   // Rows around n, in fixed-point form
-  logic [CFAR_ROWS-1:0][CELL_W-1:0] row_cell;
+  logic [CFAR_ROWS-1:0][  CELL_W-1:0] row_cell;
   logic [CFAR_ROWS-1:0][CFAR_X_W-1:0] row_x;
 
   for (genvar r = 0; r < CFAR_ROWS; r++) begin : g_fix
@@ -500,7 +501,7 @@ module lh_cfar_core
 
   // Statistics: a side that leaves rows 0 to 255 is replaced by the other
   logic [CFAR_SUM_W-1:0] range_sum_r[ST_STAT:ST_LAST];
-  logic [CFAR_SUM_W-1:0] dop_stat_r[ST_STAT:ST_LAST];
+  logic [CFAR_SUM_W-1:0] dop_stat_r [ST_STAT:ST_LAST];
 
   always_ff @(posedge i_clk) begin
     if (cfg_r.os_mode) dop_stat_r[ST_STAT] <= CFAR_SUM_W'(os_x_r);
@@ -612,7 +613,9 @@ module lh_cfar_core
 
   a_det_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_det_valid && !i_det_ready |=> o_det_valid && $stable(o_det))
+      o_det_valid && !i_det_ready |=> o_det_valid && $stable(
+      o_det
+  ))
   else $error("lh_cfar_core: detection changed while waiting");
 
   a_det_raster :

@@ -4,9 +4,9 @@ module lh_cfar_fix
 #(
     localparam int BIAS_W = 11
 ) (
-    input  logic        [   CELL_W-1:0] i_cell,
-    input  logic signed [BIAS_W-1:0]    i_bias,
-    output logic        [ CFAR_X_W-1:0] o_x
+    input  logic        [  CELL_W-1:0] i_cell,
+    input  logic signed [  BIAS_W-1:0] i_bias,
+    output logic        [CFAR_X_W-1:0] o_x
 );
 
   localparam int SIG_W = 24;

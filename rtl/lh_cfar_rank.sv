@@ -11,16 +11,16 @@ module lh_cfar_rank #(
     localparam int RANK_W = $clog2(SLOTS)
 ) (
     input  logic                         i_clk,
-    input  logic [SLOTS-1:0][KEY_W-1:0]  i_key,
-    input  logic [       RANK_W-1:0]     i_rank,
-    output logic [      KEY_W-2:0]       o_value
+    input  logic [ SLOTS-1:0][KEY_W-1:0] i_key,
+    input  logic [RANK_W-1:0]            i_rank,
+    output logic [ KEY_W-2:0]            o_value
 );
 
   localparam int VALUE_W = KEY_W - 1;
 
   // Pairwise compares
-  logic [SLOTS-1:0][SLOTS-1:0] first;
-  logic [SLOTS-1:0][SLOTS-1:0] first_r;
+  logic [SLOTS-1:0][  SLOTS-1:0] first;
+  logic [SLOTS-1:0][  SLOTS-1:0] first_r;
   logic [SLOTS-1:0][VALUE_W-1:0] value_r;
 
   always_comb begin

@@ -44,7 +44,7 @@ module lh_cfar_thresh
   end
 
   // Full product
-  logic [PROD_W-1:0] product_r;
+  logic [  PROD_W-1:0] product_r;
   logic [CFAR_X_W-1:0] x3_r;
 
   always_ff @(posedge i_clk) begin

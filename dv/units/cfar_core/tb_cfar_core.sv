@@ -61,9 +61,9 @@ module tb_cfar_core;
     int e;
     int k;
     logic [63:0] sig;
-    e = int'(pattern[30:23]);
+    e   = int'(pattern[30:23]);
     sig = {40'd0, e != 0, pattern[22:0]};
-    k = ((e == 0) ? 1 : e) - 150 + 4 - 2 * e_frame;
+    k   = ((e == 0) ? 1 : e) - 150 + 4 - 2 * e_frame;
     if (k >= 0) return sig << k;
     if (k <= -64) return '0;
     return sig >> (-k);
@@ -76,7 +76,8 @@ module tb_cfar_core;
     if (x == 0) return '0;
     top = 63;
     while (x[top] == 1'b0) top--;
-    if (top > 23 && (x & ((64'd1 << (top - 23)) - 1)) != 0) $fatal(1, "x_cell: %0d is not exact", x);
+    if (top > 23 && (x & ((64'd1 << (top - 23)) - 1)) != 0)
+      $fatal(1, "x_cell: %0d is not exact", x);
     norm = (top >= 23) ? (x >> (top - 23)) : (x << (23 - top));
     return {1'b0, 8'(top + 2 * e_frame - 4 + 127), norm[22:0]};
   endfunction
@@ -213,8 +214,14 @@ module tb_cfar_core;
   endfunction
 
   function automatic string det_text(lh_det_t e);
-    return $sformatf("(%0d, %0d) power %08h SR %0d SD %0d", e.row, e.doppler, e.power, e.range_sum,
-                     e.doppler_stat);
+    return $sformatf(
+        "(%0d, %0d) power %08h SR %0d SD %0d",
+        e.row,
+        e.doppler,
+        e.power,
+        e.range_sum,
+        e.doppler_stat
+    );
   endfunction
 
   // The list must match the expected list entry by entry
@@ -225,7 +232,8 @@ module tb_cfar_core;
     end
     for (int i = 0; i < got.size() && i < expected.size(); i++) begin
       if (got[i] != expected[i]) begin
-        fail($sformatf("detection %0d is %s, expected %s", i, det_text(got[i]), det_text(expected[i])));
+        fail($sformatf(
+             "detection %0d is %s, expected %s", i, det_text(got[i]), det_text(expected[i])));
       end
     end
   endfunction
@@ -238,7 +246,8 @@ module tb_cfar_core;
   function automatic void check_cells(int cells[$]);
     checks++;
     if (expected.size() != cells.size()) begin
-      fail($sformatf("reference has %0d detections, the case has %0d", expected.size(), cells.size()));
+      fail($sformatf("reference has %0d detections, the case has %0d", expected.size(), cells.size()
+           ));
     end
     foreach (cells[i]) begin
       bit found = 1'b0;
@@ -254,8 +263,15 @@ module tb_cfar_core;
     foreach (expected[j]) begin
       if (int'(expected[j].row) == n && int'(expected[j].doppler) == d) begin
         if (expected[j].range_sum != CFAR_SUM_W'(sr) || expected[j].doppler_stat != CFAR_SUM_W'(sd)) begin
-          fail($sformatf("(%0d, %0d): SR %0d SD %0d, worked out %0d and %0d", n, d,
-                         expected[j].range_sum, expected[j].doppler_stat, sr, sd));
+          fail($sformatf(
+               "(%0d, %0d): SR %0d SD %0d, worked out %0d and %0d",
+               n,
+               d,
+               expected[j].range_sum,
+               expected[j].doppler_stat,
+               sr,
+               sd
+               ));
         end
         return;
       end
@@ -278,7 +294,9 @@ module tb_cfar_core;
   task automatic drive_cells(int first_row, int last_row);
     for (int n = first_row; n <= last_row; n++) begin
       for (int d = 0; d < m; d++) begin
-        while ($urandom_range(99) < gap_percent) begin
+        while ($urandom_range(
+            99
+        ) < gap_percent) begin
           cell_valid <= 1'b0;
           @(posedge clk);
           #1;
@@ -341,7 +359,8 @@ module tb_cfar_core;
           fail($sformatf("%s not handed over with %0d rows in", det_text(expected[i]), held_rows));
         end
       end
-      if (got.size() > 0 && int'(got[$].row) > held_rows - 7) fail("row decided before its window was in");
+      if (got.size() > 0 && int'(got[$].row) > held_rows - 7)
+        fail("row decided before its window was in");
     end
     drive_cells(held_rows, RANGE_BINS - 1);
     cycles = 0;
@@ -378,7 +397,7 @@ module tb_cfar_core;
     // Rows 94..97 and 103..106 of column 60, cells 48..55 and 65..72 of row
     // 100, whose ripple 3 x (d mod 5) adds up to 3 x (17 + 13)
     check_sums(100, 60, 8 * (BG + 100), 16 * (BG + 100) + 3 * (17 + 13));
-    gap_percent = 30;
+    gap_percent   = 30;
     ready_percent = 100;
     run_frame(0);
   endtask
@@ -432,12 +451,14 @@ module tb_cfar_core;
     put(6, 52, 64'd1 << 20, 0);
     put(250, 60, 64'd1 << 20, 0);
     compute_expected(0);
-    check_cells('{at(0, 10), at(255, 20), at(1, 30), at(254, 40), at(5, 50), at(6, 52), at(250, 60)});
+    check_cells('{at(0, 10), at(255, 20), at(1, 30), at(254, 40), at(5, 50), at(6, 52), at(250, 60)
+                });
     // Column 10 (ripple 0): row 0 takes twice rows 3..6; row 255 twice rows 249..252
     check_sums(0, 10, 2 * (4 * BG + 3 + 4 + 5 + 6), 16 * BG + 3 * (13 + 13));
     check_sums(255, 20, 2 * (4 * BG + 249 + 250 + 251 + 252), 16 * (BG + 255) + 3 * (17 + 13));
     // Row 5 still mirrors, row 6 has both sides: 0..3 and 9..12
-    check_sums(6, 52, 8 * BG + 0 + 1 + 2 + 3 + 9 + 10 + 11 + 12 + 8 * 3 * 2, 16 * (BG + 6) + 3 * (13 + 19));
+    check_sums(6, 52, 8 * BG + 0 + 1 + 2 + 3 + 9 + 10 + 11 + 12 + 8 * 3 * 2,
+               16 * (BG + 6) + 3 * (13 + 19));
     run_frame(0);
   endtask
 
@@ -513,8 +534,9 @@ module tb_cfar_core;
     end
     compute_expected(0);
     checks++;
-    if (expected.size() != 86 * 43) fail($sformatf("reference has %0d detections", expected.size()));
-    gap_percent = 0;
+    if (expected.size() != 86 * 43)
+      fail($sformatf("reference has %0d detections", expected.size()));
+    gap_percent   = 0;
     ready_percent = 35;
     run_frame(0);
   endtask
@@ -523,7 +545,7 @@ module tb_cfar_core;
   task automatic test_random(int frames);
     for (int f = 0; f < frames; f++) begin
       int e_frame;
-      int lengths[3] = '{128, 256, 512};
+      int lengths [3] = '{128, 256, 512};
       set_m((f % 3 == 2) ? FLEN_256 : FLEN_128);
       if (f == frames - 1) set_m(FLEN_512);
       cfg = default_cfg();
@@ -549,7 +571,7 @@ module tb_cfar_core;
           else map[n][d] = {1'b0, 8'(exp_field), 23'($urandom)};
         end
       end
-      gap_percent = $urandom_range(3) * 10;
+      gap_percent   = $urandom_range(3) * 10;
       ready_percent = 40 + $urandom_range(60);
       $display("frame %0d: M %0d E %0d cfg %h", f, lengths[int'(flen)], e_frame, cfg);
       run_frame(e_frame);
@@ -564,7 +586,7 @@ module tb_cfar_core;
     fill_background(e_frame);
     put(100, 60, 64'd1 << 20, e_frame);
     put(10, 100, 64'd1 << 20, e_frame);
-    gap_percent = 0;
+    gap_percent   = 0;
     ready_percent = 20;
     fork
       begin
