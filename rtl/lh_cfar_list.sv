@@ -98,6 +98,7 @@ module lh_cfar_list
   logic axi_err_r;
 
   // Detections
+  logic det_window;
   logic det_take;
   logic cap_reached;
   logic dets_done_r;
@@ -141,6 +142,7 @@ module lh_cfar_list
   logic [BURST_COUNT_W-1:0] entry_beats;
   logic start_open;
   logic start_close;
+  logic entries_final;
   logic start_entries;
   logic job_start;
   logic grant;
@@ -154,6 +156,7 @@ module lh_cfar_list
   logic [31:0] hdr_written_r;
   logic [31:0] hdr_found_r;
   logic [HDR_WORDS-1:0][31:0] hdr_words;
+  logic [AXI_DATA_W-1:0] hdr_beat;
 
   // Frame control
   assign o_frame_ready = (state_r == S_IDLE) && i_rst_n;
@@ -214,8 +217,9 @@ module lh_cfar_list
 
   // Detections: the first DET_CAP become entries, the rest are counted
   assign cap_reached = (kept_r == det_cap_r);
-  assign o_det_ready = (state_r inside {S_OPEN, S_OPEN_WAIT, S_ENTRIES}) && !headers_only_r &&
-      !dets_done_r && (cap_reached ||
+  assign det_window = (state_r inside {S_OPEN, S_OPEN_WAIT, S_ENTRIES}) && !headers_only_r &&
+      !dets_done_r;
+  assign o_det_ready = det_window && (cap_reached ||
       (int'(queue_count) + int'(in_flight_r) < QUEUE_DEPTH));
   assign det_take = i_det_valid && o_det_ready;
   assign convert = det_take && !cap_reached;
@@ -323,8 +327,9 @@ module lh_cfar_list
       BURST_COUNT_W'(entry_offset_r[BEAT_LSB+:LINE_BEAT_W]);
   assign entry_beats = (BURST_COUNT_W'(queue_count) >= line_room) ? line_room :
       BURST_COUNT_W'(queue_count);
+  assign entries_final = converted_all || (cap_reached && in_flight_r == '0);
   assign start_entries = (state_r == S_ENTRIES) && !job_active_r && !queue_empty &&
-      ((BURST_COUNT_W'(queue_count) >= line_room) || converted_all || (cap_reached && in_flight_r == '0));
+      ((BURST_COUNT_W'(queue_count) >= line_room) || entries_final);
   assign job_start = start_open || start_close || start_entries;
   assign grant = req_valid_r && i_wr_req_ready;
 
@@ -366,7 +371,8 @@ module lh_cfar_list
   // W beats follow the grant; entry beats are already queued and header beats are registers
   assign o_w_valid = job_active_r && granted_r && i_rst_n;
   assign o_w_last = (w_beat_r == job_len_r);
-  assign o_w_data = job_header_r ? hdr_words[WORDS_PER_BEAT*w_beat_r[1:0]+:WORDS_PER_BEAT] : queue_rdata;
+  assign hdr_beat = hdr_words[WORDS_PER_BEAT*w_beat_r[1:0]+:WORDS_PER_BEAT];
+  assign o_w_data = job_header_r ? hdr_beat : queue_rdata;
   assign w_take = o_w_valid && i_w_ready;
   assign queue_pop = w_take && !job_header_r;
 
@@ -459,11 +465,9 @@ module lh_cfar_list
 
   // Detections and the conversion pipeline
   a_det_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_det_valid |-> state_r inside {S_OPEN, S_OPEN_WAIT, S_ENTRIES} && !headers_only_r && !dets_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_det_valid |-> det_window);
   a_done_in_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_det_done |-> state_r inside {S_OPEN, S_OPEN_WAIT, S_ENTRIES} && !headers_only_r && !dets_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_det_done |-> det_window);
   a_float_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) range_out_valid == doppler_out_valid);
   a_queue_room :
