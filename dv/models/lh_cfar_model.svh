@@ -58,8 +58,8 @@ class lh_cfar_model;
     logic [23:0] mantissa;
     int shift;
     if (!cell_legal(pattern, frame_exp)) begin
-      $error("lh_cfar_model: cell %h is outside the detector's input range at exponent %0d", pattern,
-             frame_exp);
+      $error("lh_cfar_model: cell %h is outside the detector's input range at exponent %0d",
+             pattern, frame_exp);
       return '0;
     end
     mantissa = cell_mantissa(pattern);
@@ -258,10 +258,9 @@ class lh_cfar_model;
 
   // The whole list region as words from LIST_BASE + ctx x 0x8000: the final
   // header, then the entries up to the cap
-  static function words_t list_region(input det_t dets[$], input int m,
-                                      input lh_pkg::lh_cfar_cfg_t cfg, input logic [31:0] seq,
-                                      input logic [31:0] flags, input int range_start,
-                                      input int ctx);
+  static function words_t list_region(
+      input det_t dets[$], input int m, input lh_pkg::lh_cfar_cfg_t cfg, input logic [31:0] seq,
+      input logic [31:0] flags, input int range_start, input int ctx);
     words_t region;
     logic [31:0] header[16];
     logic [31:0] entry[4];
