@@ -639,6 +639,12 @@ module tb_cfar;
       fail($sformatf("frame %0d: final header granted before the last entry response", f.number));
     if (seen[last].b_cycle < 0 || seen[last].b_cycle > cycles)
       fail($sformatf("frame %0d: done before the final header response", f.number));
+    else if (cycles - seen[last].b_cycle > 2)
+      fail($sformatf(
+           "frame %0d: done %0d cycles after the final header response",
+           f.number,
+           cycles - seen[last].b_cycle
+           ));
     if (seen[last].resp[1]) failed++;
 
     // Header words as sent and as stored
@@ -1139,6 +1145,18 @@ module tb_cfar;
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "tb_cfar: %0d errors", errors);
     $finish;
+  end
+
+  // Busy from the cycle after the record is taken until the header is done
+  bit frame_in_unit = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame_in_unit = 1'b0;
+    end else begin
+      if (frame_in_unit && !busy) fail("not busy while the unit holds a frame");
+      if (hdr_done) frame_in_unit = 1'b0;
+      if (frame_valid && frame_ready) frame_in_unit = 1'b1;
+    end
   end
 
   // Handshakes and reset
