@@ -6,5 +6,6 @@
 -f rtl/lh_ctdma.f
 -f rtl/lh_doppler.f
 -f rtl/lh_mapx.f
+-f rtl/lh_cfar.f
 -f rtl/lh_axi_mst.f
 rtl/lh_isac.sv

@@ -174,6 +174,8 @@ module lh_isac
   logic [CTX_W-1:0] list_hdr_done_ctx;
   logic list_overflow;
   logic [CTX_W-1:0] list_overflow_ctx;
+  logic list_axi_err;
+  logic [CTX_W-1:0] list_axi_err_ctx;
 
   // Table access ports
   logic coef_tbl_valid;
@@ -568,6 +570,8 @@ module lh_isac
         .o_hdr_done_ctx     (list_hdr_done_ctx),
         .o_overflow         (list_overflow),
         .o_overflow_ctx     (list_overflow_ctx),
+        .o_axi_err          (list_axi_err),
+        .o_axi_err_ctx      (list_axi_err_ctx),
         .o_gate_req         (cfar_gate_req),
         .i_gate_en          (cfar_gate_en),
         .o_busy             (list_busy)
@@ -588,6 +592,8 @@ module lh_isac
     assign list_hdr_done_ctx = '0;
     assign list_overflow = 1'b0;
     assign list_overflow_ctx = '0;
+    assign list_axi_err = 1'b0;
+    assign list_axi_err_ctx = '0;
     assign cfar_gate_req = 1'b0;
     assign list_busy = 1'b0;
   end
