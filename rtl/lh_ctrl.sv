@@ -62,6 +62,8 @@ module lh_ctrl
     input logic [CTX_W-1:0] i_ct_axi_err_ctx,
     input logic             i_map_axi_err,
     input logic [CTX_W-1:0] i_map_axi_err_ctx,
+    input logic             i_list_axi_err,
+    input logic [CTX_W-1:0] i_list_axi_err_ctx,
     input logic             i_axi_error_burst,
     input logic             i_map_hdr_done,
     input logic [CTX_W-1:0] i_map_hdr_done_ctx,
@@ -93,6 +95,7 @@ module lh_ctrl
 
   lh_ctx_cfg_t next_cfg;
   logic [NUM_CTX-1:0] ctx_live;
+  logic [NUM_CTX-1:0] ctx_live_next;
   logic ctx_released;
   logic [NUM_IRQ-1:0] irq_events;
   logic [NUM_GATES-1:0] cg_force;
@@ -117,7 +120,8 @@ module lh_ctrl
     irq_events[IRQ_REF_ERROR] = i_ref_error;
   end
 
-  // Clock-gate enables follow the request in the same cycle
+  // Gate enables are the units' registered requests ORed with the overrides,
+  // and nothing else may sit between a request and its enable.
   assign gate_en = cg_force | {i_cfar_gate_req, i_doppler_gate_req, i_xform_gate_req};
   assign o_xform_gate_en = gate_en[CG_XFORM_FORCE];
   assign o_doppler_gate_en = gate_en[CG_DOPPLER_FORCE];
@@ -155,6 +159,7 @@ module lh_ctrl
       .i_busy           (i_busy),
       .i_axi_outstanding(i_axi_outstanding),
       .i_ctx_live       (ctx_live),
+      .i_ctx_live_next  (ctx_live_next),
       .i_ctx_cfg        (o_ctx_cfg),
       .i_irq_events     (irq_events),
       .i_event_count    (event_count),
@@ -190,6 +195,8 @@ module lh_ctrl
       .i_ct_axi_err_ctx   (i_ct_axi_err_ctx),
       .i_map_axi_err      (i_map_axi_err),
       .i_map_axi_err_ctx  (i_map_axi_err_ctx),
+      .i_list_axi_err     (i_list_axi_err),
+      .i_list_axi_err_ctx (i_list_axi_err_ctx),
       .i_list_overflow    (i_list_overflow),
       .i_list_overflow_ctx(i_list_overflow_ctx),
       .i_map_hdr_done     (i_map_hdr_done),
@@ -202,6 +209,7 @@ module lh_ctrl
       .o_ctx_flags        (o_ctx_flags),
       .o_ctx_dropped      (o_ctx_dropped),
       .o_live             (ctx_live),
+      .o_live_next        (ctx_live_next),
       .o_released         (ctx_released),
       .o_frame_seq        (frame_seq),
       .o_latency_last     (latency_last),
@@ -239,6 +247,9 @@ module lh_ctrl
   if (!CFAR_EN) begin : g_no_cfar_check
     a_no_cfar_gate :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_cfar_gate_req);
+
+    a_no_list_error :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_list_axi_err);
   end
 `endif
 

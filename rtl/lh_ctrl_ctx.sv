@@ -4,7 +4,8 @@
 // that applies to it, together with the frame sequence number. While the frame
 // is in flight the context collects its flags and dropped-symbol count, and it
 // is released once every header writer has its B response. We also time each
-// frame from its last accepted sample to the release.
+// frame from its last accepted sample to the response of its final list
+// header, or of its final map header in a build without the detector.
 module lh_ctrl_ctx
   import lh_pkg::*;
 #(
@@ -27,6 +28,8 @@ module lh_ctrl_ctx
     input logic [CTX_W-1:0] i_ct_axi_err_ctx,
     input logic             i_map_axi_err,
     input logic [CTX_W-1:0] i_map_axi_err_ctx,
+    input logic             i_list_axi_err,
+    input logic [CTX_W-1:0] i_list_axi_err_ctx,
     input logic             i_list_overflow,
     input logic [CTX_W-1:0] i_list_overflow_ctx,
     input logic             i_map_hdr_done,
@@ -41,6 +44,7 @@ module lh_ctrl_ctx
     output lh_frame_flags_t [NUM_CTX-1:0]       o_ctx_flags,
     output logic            [NUM_CTX-1:0][15:0] o_ctx_dropped,
     output logic            [NUM_CTX-1:0]       o_live,
+    output logic            [NUM_CTX-1:0]       o_live_next,
     output logic                                o_released,
     output logic            [  SEQ_W-1:0]       o_frame_seq,
     output logic            [       31:0]       o_latency_last,
@@ -72,6 +76,7 @@ module lh_ctrl_ctx
 
   logic [NUM_CTX-1:0][LAT_W-1:0] lat_count_r;
   logic [NUM_CTX-1:0] lat_run_r;
+  logic [NUM_CTX-1:0] lat_end_vec;
   logic lat_sample_valid_r;
   logic [LAT_W-1:0] lat_sample_r;
   logic [LAT_W-1:0] latency_last_r;
@@ -103,6 +108,8 @@ module lh_ctrl_ctx
       i_ct_axi_err, i_ct_axi_err_ctx
   ) | ctx_onehot(
       i_map_axi_err, i_map_axi_err_ctx
+  ) | ctx_onehot(
+      i_list_axi_err, i_list_axi_err_ctx
   );
   assign overflow_vec = ctx_onehot(i_list_overflow, i_list_overflow_ctx);
   assign map_done_vec = ctx_onehot(i_map_hdr_done, i_map_hdr_done_ctx);
@@ -210,14 +217,17 @@ module lh_ctrl_ctx
     end
   end
 
-  // Latency from frame end to release, saturating
+  // Latency from frame end to the final header, saturating. Only one header
+  // writer ends the count, so at most one context finishes in a cycle.
+  assign lat_end_vec = CFAR_EN ? list_done_vec : map_done_vec;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lat_run_r   <= '0;
       lat_count_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        if (release_vec[c] || take_vec[c]) begin
+        if (lat_end_vec[c] || take_vec[c]) begin
           lat_run_r[c] <= 1'b0;
         end else if (end_vec[c] && live_r[c]) begin
           lat_run_r[c]   <= 1'b1;
@@ -229,26 +239,13 @@ module lh_ctrl_ctx
     end
   end
 
-  // Two contexts can be released in one cycle, and then we keep the longer
-  // latency, which is the one LATENCY_MAX needs.
-  logic [NUM_CTX-1:0][LAT_W-1:0] lat_candidate;
-  logic [NUM_CTX-1:0] lat_eligible;
-  logic [LAT_W-1:0] lat_longest;
-  logic ge01;
-  logic ge02;
-  logic ge12;
+  logic [LAT_W-1:0] lat_ending;
 
   always_comb begin
+    lat_ending = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      lat_eligible[c]  = release_vec[c] && lat_run_r[c];
-      lat_candidate[c] = lat_eligible[c] ? lat_count_r[c] : '0;
+      if (lat_end_vec[c]) lat_ending = lat_count_r[c];
     end
-    ge01 = lat_candidate[0] >= lat_candidate[1];
-    ge02 = lat_candidate[0] >= lat_candidate[2];
-    ge12 = lat_candidate[1] >= lat_candidate[2];
-    if (ge01 && ge02) lat_longest = lat_candidate[0];
-    else if (!ge01 && ge12) lat_longest = lat_candidate[1];
-    else lat_longest = lat_candidate[2];
   end
 
   always_ff @(posedge i_clk) begin
@@ -258,8 +255,8 @@ module lh_ctrl_ctx
       latency_last_r <= '0;
       latency_max_r <= '0;
     end else begin
-      lat_sample_valid_r <= |lat_eligible;
-      lat_sample_r <= lat_longest;
+      lat_sample_valid_r <= |(lat_end_vec & lat_run_r);
+      lat_sample_r <= lat_ending;
       if (lat_sample_valid_r) begin
         latency_last_r <= lat_sample_r;
         if (lat_sample_r > latency_max_r) latency_max_r <= lat_sample_r;
@@ -283,6 +280,7 @@ module lh_ctrl_ctx
   assign o_ctx_cfg = cfg_r;
   assign o_ctx_dropped = dropped_r;
   assign o_live = live_r;
+  assign o_live_next = live_nxt;
   assign o_released = |release_vec;
   assign o_frame_seq = last_seq_r;
   assign o_latency_last = latency_last_r;
@@ -315,7 +313,7 @@ module lh_ctrl_ctx
 
   a_axi_err_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ct_axi_err || i_map_axi_err |-> (live_r & axi_err_vec) != '0);
+    i_ct_axi_err || i_map_axi_err || i_list_axi_err |-> (live_r & axi_err_vec) != '0);
 
   a_overflow_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

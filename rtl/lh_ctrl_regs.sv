@@ -2,9 +2,10 @@
 //
 // Configuration registers are written into a shadow copy, and a frame start
 // with COMMIT pending moves the shadow into the committed copy. The address is
-// decoded and the read data registered in the APB setup phase, so every access
-// except the table ports completes in its first access cycle. Writes and their
-// checks happen in that access cycle against the state of the same cycle.
+// decoded, the read data registered and every refusal decided in the APB setup
+// phase, so PREADY and PSLVERR leave flops and every access except the table
+// ports completes in its first access cycle. Writes land at the end of that
+// access cycle.
 module lh_ctrl_regs
   import lh_pkg::*;
   import lh_ctrl_pkg::*;
@@ -46,6 +47,7 @@ module lh_ctrl_regs
 
     // Context state and events
     input logic        [NUM_CTX-1:0] i_ctx_live,
+    input logic        [NUM_CTX-1:0] i_ctx_live_next,
     input lh_ctx_cfg_t [NUM_CTX-1:0] i_ctx_cfg,
     input logic        [NUM_IRQ-1:0] i_irq_events,
 
@@ -122,6 +124,9 @@ module lh_ctrl_regs
   // Register state
   decode_t decode_r;
   logic [APB_DATA_W-1:0] rdata_r;
+  logic error_r;
+  logic pready_r;
+  logic pslverr_r;
 
   logic enable_r;
   logic abort_r;
@@ -159,10 +164,10 @@ module lh_ctrl_regs
     cfg.scale[4] = SCALE_QAM256;
     cfg.scale[5] = SCALE_QAM1024;
     cfg.cfar.k = CFAR_K_RESET;
-    cfg.cfar.guard_r = 2'(GUARD_R_MAX);
-    cfg.cfar.train_r = 3'(TRAIN_R_MAX);
-    cfg.cfar.guard_d = 3'(GUARD_D_MAX);
-    cfg.cfar.train_d = 4'(TRAIN_D_MAX);
+    cfg.cfar.guard_r = CFAR_GUARD_R_RESET;
+    cfg.cfar.train_r = CFAR_TRAIN_R_RESET;
+    cfg.cfar.guard_d = CFAR_GUARD_D_RESET;
+    cfg.cfar.train_d = CFAR_TRAIN_D_RESET;
     cfg.cfar.alpha_r = ALPHA_R_RESET;
     cfg.cfar.alpha_d = ALPHA_D_RESET;
     cfg.cfar.max_range = '1;
@@ -231,24 +236,37 @@ module lh_ctrl_regs
     return d;
   endfunction
 
+  // K is checked against TRAIN_D of the same write, whatever the mode
+  function automatic logic cfar_cfg_bad(logic [CCFG_K_W-1:0] k, logic [CCFG_GUARD_R_W-1:0] guard_r,
+                                        logic [CCFG_TRAIN_R_W-1:0] train_r,
+                                        logic [CCFG_GUARD_D_W-1:0] guard_d,
+                                        logic [CCFG_TRAIN_D_W-1:0] train_d);
+    return guard_r > CCFG_GUARD_R_W'(GUARD_R_MAX) || train_r == '0
+        || train_r > CCFG_TRAIN_R_W'(TRAIN_R_MAX) || guard_d > CCFG_GUARD_D_W'(GUARD_D_MAX)
+        || train_d == '0 || train_d > CCFG_TRAIN_D_W'(TRAIN_D_MAX) || k == '0
+        || k > {train_d, 1'b0};
+  endfunction
+
   // APB phases
   logic setup;
   logic access;
   decode_t decode_now;
 
-  // PREADY is gated by the reset itself so that it is low from the first
-  // cycle of reset, before any flop has been cleared.
   assign setup = i_apb_psel && !i_apb_penable;
   assign access = i_apb_psel && i_apb_penable && i_rst_n;
   assign decode_now = decode(i_apb_paddr);
 
   // Idle and banks in use
   logic any_live;
+  logic live_in_access;
   logic idle;
   logic [1:0] coef_bank_busy;
   logic [1:0] win_bank_busy;
 
+  // A base write is checked against the contexts as they will stand in its
+  // access cycle, so a frame taking a context at the setup edge refuses it.
   assign any_live = |i_ctx_live;
+  assign live_in_access = |i_ctx_live_next;
   assign idle = !i_framer_running && !any_live && !i_busy && !i_axi_outstanding;
 
   always_comb begin
@@ -268,25 +286,33 @@ module lh_ctrl_regs
     end
   end
 
-  // Access checks
+  // Access checks, made in the setup phase
   logic read_only;
   logic bad_value;
   logic refused;
-  logic table_access;
-  logic done;
-  logic write;
+  logic table_setup;
+  logic table_busy;
+  logic error_setup;
 
   always_comb begin
     read_only = 1'b0;
     bad_value = 1'b0;
     refused   = 1'b0;
-    case (decode_r.sel)
+    case (decode_now.sel)
       SEL_ID, SEL_STATUS, SEL_EVENT_COUNT, SEL_FRAME_SEQ, SEL_LATENCY_LAST, SEL_LATENCY_MAX,
       SEL_CYCLES_LO, SEL_CYCLES_HI:
       read_only = 1'b1;
       SEL_FRAME_CFG: bad_value = i_apb_pwdata[FCFG_FLEN_LSB+:2] == 2'd3;
       SEL_RANGE_START: bad_value = i_apb_pwdata[BIN_W-1:0] > BIN_W'(RANGE_START_MAX);
       SEL_DET_CAP: bad_value = i_apb_pwdata[10:0] == '0 || i_apb_pwdata[10:0] > 11'(DET_CAP_MAX);
+      SEL_CFAR_CFG:
+      bad_value = cfar_cfg_bad(
+        i_apb_pwdata[CCFG_K_LSB+:CCFG_K_W],
+        i_apb_pwdata[CCFG_GUARD_R_LSB+:CCFG_GUARD_R_W],
+        i_apb_pwdata[CCFG_TRAIN_R_LSB+:CCFG_TRAIN_R_W],
+        i_apb_pwdata[CCFG_GUARD_D_LSB+:CCFG_GUARD_D_W],
+        i_apb_pwdata[CCFG_TRAIN_D_LSB+:CCFG_TRAIN_D_W]
+      );
       SEL_CP_COUNT: begin
         bad_value = i_apb_pwdata[CP_IDX_W:0] == '0
             || i_apb_pwdata[CP_IDX_W:0] > (CP_IDX_W + 1)'(CP_TABLE_DEPTH);
@@ -295,28 +321,30 @@ module lh_ctrl_regs
       SEL_MARKER_OFFSET, SEL_CP_TABLE: refused = i_framer_running;
       SEL_CT_BASE_LO, SEL_CT_BASE_HI, SEL_MAP_BASE_LO, SEL_MAP_BASE_HI, SEL_LIST_BASE_LO,
       SEL_LIST_BASE_HI:
-      refused = any_live;
+      refused = live_in_access;
       default: ;
     endcase
   end
 
-  logic error;
-  logic table_error;
-
-  // Refusal of a table access is decided in its first access cycle only
-  assign table_access = decode_r.sel == SEL_COEF_DATA || decode_r.sel == SEL_WIN_DATA;
-  assign table_error = tbl_state_r == TBL_IDLE && (decode_r.sel == SEL_COEF_DATA ?
-      coef_bank_busy[coef_bank_r] : win_bank_busy[win_bank_r]);
-
-  assign error = decode_r.sel == SEL_NONE
+  assign table_setup = decode_now.sel == SEL_COEF_DATA || decode_now.sel == SEL_WIN_DATA;
+  assign table_busy = decode_now.sel == SEL_COEF_DATA ? coef_bank_busy[coef_bank_r]
+                                                      : win_bank_busy[win_bank_r];
+  assign error_setup = decode_now.sel == SEL_NONE
       || (i_apb_pwrite && (i_apb_pstrb != 4'hF || read_only || bad_value || refused))
-      || (table_access && table_error);
+      || (table_setup && table_busy);
 
-  assign done = access && (error || !table_access || tbl_state_r == TBL_DONE);
-  assign write = access && i_apb_pwrite && !error && !table_access;
+  // Access phase
+  logic table_access;
+  logic write;
 
-  assign o_apb_pready = done;
-  assign o_apb_pslverr = done && error;
+  assign table_access = decode_r.sel == SEL_COEF_DATA || decode_r.sel == SEL_WIN_DATA;
+  assign write = access && i_apb_pwrite && !error_r && !table_access;
+
+  // The flop alone would leave PREADY high in the first cycle of a reset that
+  // cuts a setup phase short, so the reset masks it. The reset is the only
+  // input with a combinational path to PREADY.
+  assign o_apb_pready = pready_r && i_rst_n;
+  assign o_apb_pslverr = pslverr_r;
   assign o_apb_prdata = rdata_r;
 
   // Decode and read data, taken in the setup phase
@@ -360,8 +388,12 @@ module lh_ctrl_regs
       SEL_LIST_BASE_LO: read_value[31:12] = list_base_r[19:0];
       SEL_LIST_BASE_HI: read_value[7:0] = list_base_r[BASE_LO_W-1:20];
       SEL_CFAR_CFG: begin
-        read_value[0]   = shadow_r.cfar.os_mode;
-        read_value[8:4] = shadow_r.cfar.k;
+        read_value[CCFG_MODE] = shadow_r.cfar.os_mode;
+        read_value[CCFG_K_LSB+:CCFG_K_W] = shadow_r.cfar.k;
+        read_value[CCFG_GUARD_R_LSB+:CCFG_GUARD_R_W] = shadow_r.cfar.guard_r;
+        read_value[CCFG_TRAIN_R_LSB+:CCFG_TRAIN_R_W] = shadow_r.cfar.train_r;
+        read_value[CCFG_GUARD_D_LSB+:CCFG_GUARD_D_W] = shadow_r.cfar.guard_d;
+        read_value[CCFG_TRAIN_D_LSB+:CCFG_TRAIN_D_W] = shadow_r.cfar.train_d;
       end
       SEL_CFAR_ALPHA: read_value = {shadow_r.cfar.alpha_d, shadow_r.cfar.alpha_r};
       SEL_CFAR_RANGE: read_value[15:0] = {shadow_r.cfar.max_range, shadow_r.cfar.min_range};
@@ -395,12 +427,32 @@ module lh_ctrl_regs
     if (!i_rst_n) begin
       decode_r <= '{sel: SEL_NONE, index: '0};
       rdata_r  <= '0;
+      error_r  <= 1'b0;
     end else begin
       if (setup) begin
         decode_r <= decode_now;
         rdata_r  <= i_apb_pwrite ? '0 : read_value;
+        error_r  <= error_setup;
       end else if (tbl_state_r == TBL_WAIT && tbl_ready) begin
         rdata_r <= tbl_req_r.write ? '0 : {16'd0, tbl_win_r ? i_win_tbl_rdata : i_coef_tbl_rdata};
+      end
+    end
+  end
+
+  // Response. A register access or a refusal completes in the cycle after its
+  // setup phase, a table access in the cycle after the table answers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      pslverr_r <= 1'b0;
+    end else begin
+      pready_r  <= 1'b0;
+      pslverr_r <= 1'b0;
+      if (setup) begin
+        pready_r  <= error_setup || !table_setup;
+        pslverr_r <= error_setup;
+      end else if (tbl_state_r == TBL_WAIT && tbl_ready) begin
+        pready_r <= 1'b1;
       end
     end
   end
@@ -448,8 +500,12 @@ module lh_ctrl_regs
           SEL_RANGE_START: shadow_r.range_start <= i_apb_pwdata[BIN_W-1:0];
           SEL_SCALE: shadow_r.scale[decode_r.index[3:0]] <= i_apb_pwdata[SCALE_W-1:0];
           SEL_CFAR_CFG: begin
-            shadow_r.cfar.os_mode <= i_apb_pwdata[0];
-            shadow_r.cfar.k <= i_apb_pwdata[8:4];
+            shadow_r.cfar.os_mode <= i_apb_pwdata[CCFG_MODE];
+            shadow_r.cfar.k <= i_apb_pwdata[CCFG_K_LSB+:CCFG_K_W];
+            shadow_r.cfar.guard_r <= i_apb_pwdata[CCFG_GUARD_R_LSB+:CCFG_GUARD_R_W];
+            shadow_r.cfar.train_r <= i_apb_pwdata[CCFG_TRAIN_R_LSB+:CCFG_TRAIN_R_W];
+            shadow_r.cfar.guard_d <= i_apb_pwdata[CCFG_GUARD_D_LSB+:CCFG_GUARD_D_W];
+            shadow_r.cfar.train_d <= i_apb_pwdata[CCFG_TRAIN_D_LSB+:CCFG_TRAIN_D_W];
           end
           SEL_CFAR_ALPHA: begin
             shadow_r.cfar.alpha_r <= i_apb_pwdata[15:0];
@@ -515,7 +571,7 @@ module lh_ctrl_regs
   // Table ports
   logic tbl_start;
 
-  assign tbl_start = access && table_access && !error && tbl_state_r == TBL_IDLE;
+  assign tbl_start = access && table_access && !error_r && tbl_state_r == TBL_IDLE;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -610,6 +666,14 @@ module lh_ctrl_regs
   // PREADY only in an access phase, and never in reset
   a_ready_in_access :
   assert property (@(posedge i_clk) o_apb_pready |-> i_apb_psel && i_apb_penable && i_rst_n);
+
+  // Register accesses and refusals have no wait state
+  a_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup && (error_setup || !table_setup) |=> o_apb_pready);
+
+  a_error_with_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_pslverr |-> o_apb_pready);
 
   // Table requests hold until accepted
   a_coef_hold :

@@ -63,6 +63,8 @@ module tb_ctrl #(
   logic [CTX_W-1:0] ct_axi_err_ctx = '0;
   logic map_axi_err = 1'b0;
   logic [CTX_W-1:0] map_axi_err_ctx = '0;
+  logic list_axi_err = 1'b0;
+  logic [CTX_W-1:0] list_axi_err_ctx = '0;
   logic axi_error_burst = 1'b0;
   logic map_hdr_done = 1'b0;
   logic [CTX_W-1:0] map_hdr_done_ctx = '0;
@@ -136,6 +138,8 @@ module tb_ctrl #(
       .i_ct_axi_err_ctx   (ct_axi_err_ctx),
       .i_map_axi_err      (map_axi_err),
       .i_map_axi_err_ctx  (map_axi_err_ctx),
+      .i_list_axi_err     (list_axi_err),
+      .i_list_axi_err_ctx (list_axi_err_ctx),
       .i_axi_error_burst  (axi_error_burst),
       .i_map_hdr_done     (map_hdr_done),
       .i_map_hdr_done_ctx (map_hdr_done_ctx),

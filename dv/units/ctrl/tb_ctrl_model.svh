@@ -93,9 +93,40 @@ function automatic lh_ctx_cfg_t cfg_at_reset();
   cfg.scale[3] = 16'd6636;
   cfg.scale[4] = 16'd13351;
   cfg.scale[5] = 16'd26742;
+  cfg.cfar.k = 5'd12;
+  cfg.cfar.guard_r = 2'd2;
+  cfg.cfar.train_r = 3'd4;
+  cfg.cfar.guard_d = 3'd4;
+  cfg.cfar.train_d = 4'd8;
+  cfg.cfar.alpha_r = 16'h0200;
+  cfg.cfar.alpha_d = 16'h0100;
   cfg.cfar.max_range = 8'd255;
   cfg.cfar.det_cap = 11'd256;
   return cfg;
+endfunction
+
+// CFAR_CFG fields: MODE [0], K [8:4], GUARD_R [13:12], TRAIN_R [18:16],
+// GUARD_D [22:20], TRAIN_D [27:24]
+function automatic bit cfar_cfg_refused(bit [31:0] d);
+  int k = int'(d[8:4]);
+  int guard_r = int'(d[13:12]);
+  int train_r = int'(d[18:16]);
+  int guard_d = int'(d[22:20]);
+  int train_d = int'(d[27:24]);
+  return guard_r > 2 || train_r == 0 || train_r > 4 || guard_d > 4 || train_d == 0 || train_d > 8
+      || k == 0 || k > 2 * train_d;
+endfunction
+
+function automatic bit [31:0] cfar_cfg_word(bit mode, int k, int guard_r, int train_r, int guard_d,
+                                            int train_d);
+  bit [31:0] w = '0;
+  w[0] = mode;
+  w[8:4] = 5'(k);
+  w[13:12] = 2'(guard_r);
+  w[18:16] = 3'(train_r);
+  w[22:20] = 3'(guard_d);
+  w[27:24] = 4'(train_d);
+  return w;
 endfunction
 
 // Model state
@@ -148,6 +179,7 @@ bit m_first_access;
 bit m_in_transfer;
 reg_t m_reg;
 bit m_err;
+bit m_err_setup;
 bit [31:0] m_exp_rdata;
 longint unsigned m_exp_cycles;
 bit m_tbl_expect;
@@ -249,6 +281,8 @@ function automatic bit m_bank_busy(bit window, bit bank);
   return busy_bank;
 endfunction
 
+// Refusals are decided on the state of the setup cycle, except that a base
+// register is refused when a context is live in the access cycle.
 function automatic bit m_access_error(bit write, reg_t r, logic [31:0] data, logic [3:0] strobe);
   if (r.kind == K_NONE) return 1;
   if (r.kind == K_COEF_DATA && m_bank_busy(0, m_coef_bank)) return 1;
@@ -260,9 +294,9 @@ function automatic bit m_access_error(bit write, reg_t r, logic [31:0] data, log
     K_FRAME_CFG: return data[1:0] == 2'd3;
     K_RANGE_START: return data[9:0] > 768;
     K_DET_CAP: return data[10:0] == 0 || data[10:0] > 1024;
+    K_CFAR_CFG: return cfar_cfg_refused(data);
     K_CP_COUNT: return framer_running || data[6:0] == 0 || data[6:0] > 64;
     K_MARKER_OFFSET, K_CP_TABLE: return framer_running;
-    K_BASE_LO, K_BASE_HI: return m_any_live();
     default: return 0;
   endcase
 endfunction
@@ -294,10 +328,15 @@ function automatic bit [31:0] m_read(reg_t r);
     K_CG_CTRL: v[2:0] = m_cg_force;
     K_BASE_LO: v[31:12] = m_base[r.index][31:12];
     K_BASE_HI: v[7:0] = m_base[r.index][39:32];
-    K_CFAR_CFG: begin
-      v[0]   = m_shadow.cfar.os_mode;
-      v[7:4] = m_shadow.cfar.k;
-    end
+    K_CFAR_CFG:
+    v = cfar_cfg_word(
+        m_shadow.cfar.os_mode,
+        m_shadow.cfar.k,
+        m_shadow.cfar.guard_r,
+        m_shadow.cfar.train_r,
+        m_shadow.cfar.guard_d,
+        m_shadow.cfar.train_d
+    );
     K_CFAR_ALPHA: v = {m_shadow.cfar.alpha_d, m_shadow.cfar.alpha_r};
     K_CFAR_RANGE: v[15:0] = {m_shadow.cfar.max_range, m_shadow.cfar.min_range};
     K_DET_CAP: v[10:0] = m_shadow.cfar.det_cap;
@@ -341,7 +380,11 @@ function automatic void m_write(reg_t r, bit [31:0] d, ref bit commit, ref bit a
     K_BASE_HI: m_base[r.index][39:32] = d[7:0];
     K_CFAR_CFG: begin
       m_shadow.cfar.os_mode = d[0];
-      m_shadow.cfar.k = d[7:4];
+      m_shadow.cfar.k = d[8:4];
+      m_shadow.cfar.guard_r = d[13:12];
+      m_shadow.cfar.train_r = d[18:16];
+      m_shadow.cfar.guard_d = d[22:20];
+      m_shadow.cfar.train_d = d[27:24];
     end
     K_CFAR_ALPHA: begin
       m_shadow.cfar.alpha_r = d[15:0];
@@ -412,6 +455,7 @@ function automatic void m_check_apb();
   if (setup) begin
     m_reg = reg_lookup(paddr);
     m_exp_rdata = m_read(m_reg);
+    m_err_setup = m_access_error(pwrite, m_reg, pwdata, pstrb);
     if (m_reg.kind == K_CYCLES_LO) m_exp_cycles = m_cycles[m_reg.index];
     if (m_reg.kind == K_CYCLES_HI)
       m_exp_cycles = m_captured[m_reg.index] ? m_cycles_captured[m_reg.index] : 0;
@@ -424,7 +468,7 @@ function automatic void m_check_apb();
   if (access) begin
     table_reg = m_reg.kind inside {K_COEF_DATA, K_WIN_DATA};
     if (m_first_access) begin
-      m_err = m_access_error(pwrite, m_reg, pwdata, pstrb);
+      m_err = m_err_setup || (pwrite && m_reg.kind inside {K_BASE_LO, K_BASE_HI} && m_any_live());
       if (table_reg && !m_err) begin
         m_tbl_expect = 1;
         m_tbl_done = 0;
@@ -489,8 +533,8 @@ function automatic void m_update();
   bit [NUM_IRQ-1:0] irq_events;
   bit release_vec[NUM_CTX];
   bit any_release = 0;
-  bit [31:0] longest = 0;
-  bit longest_valid = 0;
+  bit [31:0] lat_sample = 0;
+  bit lat_sample_valid = 0;
   lh_ctx_cfg_t next_cfg;
   bit [2:0] gate_en;
   bit access_done;
@@ -537,21 +581,25 @@ function automatic void m_update();
   end
   if (commit) m_pending = 1;
 
-  // Contexts
+  // Contexts. The latency ends at the final list header, or at the final map
+  // header in a build without the detector.
   for (int c = 0; c < NUM_CTX; c++) begin
-    if (map_hdr_done && map_hdr_done_ctx == c) m_map_wait[c] = 0;
-    if (list_hdr_done && list_hdr_done_ctx == c) m_list_wait[c] = 0;
+    bit map_done = map_hdr_done && map_hdr_done_ctx == c;
+    bit list_done = list_hdr_done && list_hdr_done_ctx == c;
+    if (map_done) m_map_wait[c] = 0;
+    if (list_done) m_list_wait[c] = 0;
+    if (CFAR_EN ? list_done : map_done) begin
+      if (m_lat_run[c]) begin
+        lat_sample = 32'(cycle - m_lat_start[c]);
+        lat_sample_valid = 1;
+      end
+      m_lat_run[c] = 0;
+    end
     release_vec[c] = m_live[c] && !m_map_wait[c] && !m_list_wait[c];
     if (release_vec[c]) begin
       any_release = 1;
       released_count++;
-      if (m_lat_run[c]) begin
-        bit [31:0] latency = 32'(cycle - m_lat_start[c]);
-        if (!longest_valid || latency > longest) longest = latency;
-        longest_valid = 1;
-      end
       m_live[c] = 0;
-      m_lat_run[c] = 0;
     end
   end
 
@@ -559,7 +607,8 @@ function automatic void m_update();
     if (!m_live[c] && !(take && take_ctx == c)) continue;
     if (m_abort && ((take && take_ctx == c) || (!take && m_framing && m_framing_ctx == c)))
       m_aborted[c] = 1;
-    if ((ct_axi_err && ct_axi_err_ctx == c) || (map_axi_err && map_axi_err_ctx == c))
+    if ((ct_axi_err && ct_axi_err_ctx == c) || (map_axi_err && map_axi_err_ctx == c)
+        || (list_axi_err && list_axi_err_ctx == c))
       m_axi_err[c] = 1;
     if (list_overflow && list_overflow_ctx == c) m_overflow[c] = 1;
     if (sym_dropped && sym_dropped_ctx == c) m_dropped[c]++;
@@ -591,13 +640,13 @@ function automatic void m_update();
     m_framing = 0;
   end
 
-  // Latency registers follow a release by two cycles
+  // Latency registers follow the final header by two cycles
   if (m_lat_stage_valid) begin
     m_lat_last = m_lat_stage;
     if (m_lat_stage > m_lat_max) m_lat_max = m_lat_stage;
   end
-  m_lat_stage_valid = longest_valid;
-  m_lat_stage = longest;
+  m_lat_stage_valid = lat_sample_valid;
+  m_lat_stage = lat_sample;
 
   // Interrupts
   irq_events = '0;

@@ -100,23 +100,39 @@ task automatic end_frame(int ctx);
 endtask
 
 longint unsigned last_header_cycle;
+longint unsigned latency_end_cycle;
 
-// Acknowledge the headers of a context, the map header first
-task automatic finish_headers(int ctx, int gap = 0);
-  if (MAP_EXPORT_EN) begin
-    last_header_cycle = cycle;
-    map_hdr_done = 1'b1;
-    map_hdr_done_ctx = CTX_W'(ctx);
-    tick();
-    map_hdr_done = 1'b0;
-    tick(gap);
-  end
-  if (CFAR_EN) begin
-    last_header_cycle = cycle;
+// One header response. The frame latency ends at the list header, or at the
+// map header in a build without the detector.
+task automatic header_done(bit list, int ctx);
+  if (list == CFAR_EN) latency_end_cycle = cycle;
+  last_header_cycle = cycle;
+  if (list) begin
     list_hdr_done = 1'b1;
     list_hdr_done_ctx = CTX_W'(ctx);
-    tick();
-    list_hdr_done = 1'b0;
+  end else begin
+    map_hdr_done = 1'b1;
+    map_hdr_done_ctx = CTX_W'(ctx);
+  end
+  tick();
+  map_hdr_done  = 1'b0;
+  list_hdr_done = 1'b0;
+endtask
+
+// Acknowledge the headers of a context, the map header first unless asked
+task automatic finish_headers(int ctx, int gap = 0, bit list_first = 0);
+  if (list_first && CFAR_EN) begin
+    header_done(1, ctx);
+    if (MAP_EXPORT_EN) begin
+      tick(gap);
+      header_done(0, ctx);
+    end
+  end else begin
+    if (MAP_EXPORT_EN) begin
+      header_done(0, ctx);
+      tick(gap);
+    end
+    if (CFAR_EN) header_done(1, ctx);
   end
 endtask
 
@@ -135,6 +151,18 @@ function automatic logic [31:0] frame_cfg_word(int flen, bit clutter, bit coef_e
   w[FCFG_WIN_EN] = win_en;
   w[FCFG_WIN_BANK] = win_bank;
   return w;
+endfunction
+
+localparam logic [31:0] CFAR_CFG_FIELDS = 32'h0F77_31F1;
+localparam logic [31:0] CFAR_CFG_RESET_WORD = 32'h0844_20C0;
+
+// A legal CFAR_CFG word with random fields and random reserved bits
+function automatic logic [31:0] random_cfar_cfg();
+  int train_d = $urandom_range(8, 1);
+  logic [31:0] w;
+  w = cfar_cfg_word($urandom_range(1), $urandom_range(2 * train_d, 1), $urandom_range(2),
+                    $urandom_range(4, 1), $urandom_range(4), train_d);
+  return w | ($urandom & ~CFAR_CFG_FIELDS);
 endfunction
 
 localparam logic [31:0] CTRL_COMMIT_BIT = 32'(1) << CTRL_COMMIT;
@@ -191,8 +219,8 @@ task automatic test_reset_values();
   expect_read(REG_CP_COUNT, 32'd56, "CP_COUNT");
   expect_read(REG_CG_CTRL, 32'h0, "CG_CTRL");
   for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) expect_read(12'(a), 32'h0, "base");
-  expect_read(REG_CFAR_CFG, 32'h0, "CFAR_CFG");
-  expect_read(REG_CFAR_ALPHA, 32'h0, "CFAR_ALPHA");
+  expect_read(REG_CFAR_CFG, CFAR_CFG_RESET_WORD, "CFAR_CFG");
+  expect_read(REG_CFAR_ALPHA, 32'h0100_0200, "CFAR_ALPHA");
   expect_read(REG_CFAR_RANGE, 32'h0000_FF00, "CFAR_RANGE");
   expect_read(REG_DET_CAP, 32'd256, "DET_CAP");
   expect_read(REG_COEF_ADDR, 32'h0, "COEF_ADDR");
@@ -221,7 +249,7 @@ task automatic test_read_write();
     apb_write(REG_CP_COUNT, {r[31:7], 7'($urandom_range(64, 1))});
     apb_write(REG_CG_CTRL, $urandom);
     for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) apb_write(12'(a), $urandom);
-    apb_write(REG_CFAR_CFG, $urandom);
+    apb_write(REG_CFAR_CFG, random_cfar_cfg());
     apb_write(REG_CFAR_ALPHA, $urandom);
     apb_write(REG_CFAR_RANGE, $urandom);
     apb_write(REG_DET_CAP, {r[31:11], 11'($urandom_range(1024, 1))});
@@ -246,8 +274,8 @@ task automatic test_read_write();
   apb_write(REG_CT_BASE_HI, 32'hFFFF_FFFF);
   expect_read(REG_CT_BASE_HI, 32'hFF, "CT_BASE_HI mask");
   if (ct_base !== 40'hFF_FFFF_F000) fail("o_ct_base does not follow the registers");
-  apb_write(REG_CFAR_CFG, 32'hFFFF_FFFF);
-  expect_read(REG_CFAR_CFG, 32'hF1, "CFAR_CFG mask");
+  apb_write(REG_CFAR_CFG, ~CFAR_CFG_FIELDS | cfar_cfg_word(1, 16, 2, 4, 4, 8));
+  expect_read(REG_CFAR_CFG, cfar_cfg_word(1, 16, 2, 4, 4, 8), "CFAR_CFG mask");
   apb_write(REG_COEF_ADDR, 32'hFFFF_FFFF);
   expect_read(REG_COEF_ADDR, 32'h0001_03FF, "COEF_ADDR mask");
   apb_write(REG_WIN_ADDR, 32'hFFFF_FFFF);
@@ -258,6 +286,43 @@ task automatic test_read_write();
   apb_write(REG_CTRL, 32'hFFFF_FFF1);
   expect_read(REG_CTRL, 32'h1, "CTRL enable");
   if (!enable) fail("o_enable low after ENABLE was set");
+endtask
+
+// CFAR_CFG limits, one field out of range at a time, and K against TRAIN_D of
+// the same write in both modes
+task automatic test_cfar_refusals();
+  logic [31:0] good = cfar_cfg_word(1, 5, 1, 3, 2, 6);
+  logic [31:0] bad[] = '{
+      cfar_cfg_word(0, 12, 3, 4, 4, 8),
+      cfar_cfg_word(0, 12, 2, 0, 4, 8),
+      cfar_cfg_word(0, 12, 2, 5, 4, 8),
+      cfar_cfg_word(0, 12, 2, 7, 4, 8),
+      cfar_cfg_word(0, 12, 2, 4, 5, 8),
+      cfar_cfg_word(0, 12, 2, 4, 7, 8),
+      cfar_cfg_word(0, 1, 2, 4, 4, 0),
+      cfar_cfg_word(0, 12, 2, 4, 4, 9),
+      cfar_cfg_word(0, 12, 2, 4, 4, 15),
+      cfar_cfg_word(0, 0, 2, 4, 4, 8),
+      cfar_cfg_word(1, 0, 2, 4, 4, 8),
+      cfar_cfg_word(0, 17, 2, 4, 4, 8),
+      cfar_cfg_word(1, 31, 2, 4, 4, 8),
+      cfar_cfg_word(1, 3, 0, 1, 0, 1),
+      cfar_cfg_word(0, 13, 2, 4, 4, 6)
+  };
+  apb_write(REG_CFAR_CFG, good);
+  foreach (bad[i]) begin
+    apb_write_refused(REG_CFAR_CFG, bad[i]);
+    apb_write_refused(REG_CFAR_CFG, bad[i] | ~CFAR_CFG_FIELDS);
+  end
+  expect_read(REG_CFAR_CFG, good, "CFAR_CFG after refusals");
+
+  // Limits that pass
+  apb_write(REG_CFAR_CFG, cfar_cfg_word(1, 2, 0, 1, 0, 1));
+  apb_write(REG_CFAR_CFG, cfar_cfg_word(0, 1, 0, 1, 0, 1));
+  apb_write(REG_CFAR_CFG, cfar_cfg_word(1, 16, 2, 4, 4, 8));
+  apb_write(REG_CFAR_CFG, cfar_cfg_word(0, 12, 2, 4, 4, 6));
+  expect_read(REG_CFAR_CFG, cfar_cfg_word(0, 12, 2, 4, 4, 6), "CFAR_CFG limit");
+  apb_write(REG_CFAR_CFG, CFAR_CFG_RESET_WORD);
 endtask
 
 // Every refusal, each followed by a read that shows nothing changed
@@ -308,6 +373,7 @@ task automatic test_refusals();
       REG_CG_CTRL,
       REG_CT_BASE_LO,
       REG_LIST_BASE_HI,
+      REG_CFAR_CFG,
       REG_CFAR_ALPHA,
       REG_DET_CAP,
       REG_COEF_ADDR,
@@ -354,6 +420,7 @@ task automatic test_refusals();
   apb_write(REG_DET_CAP, 32'd1024);
   apb_write(REG_DET_CAP, 32'd1);
   expect_read(REG_DET_CAP, 32'd1, "DET_CAP limit");
+  test_cfar_refusals();
 
   // Run settings while the framer runs
   framer_running = 1'b1;
@@ -379,6 +446,44 @@ task automatic test_refusals();
   for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) apb_write(12'(a), 32'hABCD_E0FF);
   expect_read(REG_MAP_BASE_LO, 32'hABCD_E000, "MAP_BASE_LO");
   expect_read(REG_MAP_BASE_HI, 32'hFF, "MAP_BASE_HI");
+endtask
+
+// Refusals are decided in the setup phase. A base write is refused when a
+// frame takes a context in its setup cycle, because that context is live in
+// the access cycle. A run setting follows the framer state of the setup cycle.
+task automatic test_setup_decision();
+  logic [31:0] rdata;
+  bit err;
+  int ctx;
+  fork
+    apb_access(1, REG_CT_BASE_LO, 32'h1234_5000, STRB_ALL, rdata, err);
+    start_frame(ctx);
+  join
+  if (!err) fail("base write accepted with a context taken in its setup cycle");
+  release_all();
+  expect_read(REG_CT_BASE_LO, 32'h0, "CT_BASE_LO after a refused write");
+
+  // Framer starts in the access cycle
+  fork
+    apb_access(1, REG_MARKER_OFFSET, 32'h0077, STRB_ALL, rdata, err);
+    begin
+      tick();
+      framer_running = 1'b1;
+    end
+  join
+  if (err) fail("run setting refused although the framer was idle in the setup cycle");
+
+  // Framer stops in the access cycle
+  fork
+    apb_access(1, REG_CP_COUNT, 32'd9, STRB_ALL, rdata, err);
+    begin
+      tick();
+      framer_running = 1'b0;
+    end
+  join
+  if (!err) fail("run setting accepted although the framer ran in the setup cycle");
+  expect_read(REG_MARKER_OFFSET, 32'h0077, "MARKER_OFFSET");
+  expect_read(REG_CP_COUNT, 32'd56, "CP_COUNT");
 endtask
 
 task automatic table_access(bit window, bit bank, bit write, bit expect_ok);
@@ -524,7 +629,7 @@ task automatic test_snapshots();
       apb_write(REG_FRAME_CFG, w);
       apb_write(REG_RANGE_START, 32'($urandom_range(768)));
       for (int i = 0; i < NUM_SCALES; i++) apb_write(REG_SCALE_BASE + 12'(4 * i), $urandom);
-      apb_write(REG_CFAR_CFG, $urandom);
+      apb_write(REG_CFAR_CFG, random_cfar_cfg());
       apb_write(REG_CFAR_ALPHA, $urandom);
       apb_write(REG_CFAR_RANGE, $urandom);
       apb_write(REG_DET_CAP, 32'($urandom_range(1024, 1)));
@@ -534,7 +639,7 @@ task automatic test_snapshots();
       if (ctx != f) fail($sformatf("frame %0d took context %0d", f, ctx));
       written[f] = cfg;
       if (ctx_cfg[ctx].range_start !== cfg.range_start || ctx_cfg[ctx].scale !== cfg.scale
-          || ctx_cfg[ctx].cfar.det_cap !== cfg.cfar.det_cap) begin
+          || ctx_cfg[ctx].cfar !== cfg.cfar) begin
         fail($sformatf("context %0d snapshot differs from the registers written", ctx));
       end
       if (ctx_cfg[ctx].seq !== m_seq) fail("snapshot sequence number");
@@ -686,6 +791,20 @@ task automatic test_flags();
   if (!ctx_flags[0].axi_error || ctx_flags[1].axi_error || !ctx_flags[2].axi_error) begin
     fail("axi_error flags");
   end
+
+  // A list write error flags its own context only, and the master port's
+  // error burst alone counts it
+  if (CFAR_EN) begin
+    logic [31:0] axi_errors;
+    apb_read(REG_AXI_ERRORS, axi_errors);
+    list_axi_err = 1'b1;
+    list_axi_err_ctx = 2'd1;
+    tick();
+    list_axi_err = 1'b0;
+    tick();
+    if (!ctx_flags[1].axi_error) fail("list write error did not flag its context");
+    expect_read(REG_AXI_ERRORS, axi_errors, "AXI_ERRORS counted a list error without a burst");
+  end
   if (ctx_flags[0].overflow || !ctx_flags[1].overflow) fail("overflow flags");
   if (ctx_dropped[0] != 0 || ctx_dropped[1] != 1 || ctx_dropped[2] != 7) fail("dropped counts");
   release_all();
@@ -694,23 +813,23 @@ task automatic test_flags();
   release_all();
 endtask
 
-// Latency from frame end to release
+// Latency from frame end to the final list header (map header without the
+// detector), with the two headers in either order
 task automatic test_latency();
   int ctx;
-  int waits[] = '{300, 40, 1000, 1};
+  int waits[] = '{300, 40, 1000, 1, 77, 2};
+  int gaps[] = '{3, 0, 500, 1, 2000, 0};
   int longest = 0;
   foreach (waits[i]) begin
     longint unsigned end_cycle;
-    longint unsigned release_cycle;
     int expected;
     start_frame(ctx);
     tick(5);
     end_cycle = cycle;
     end_frame(ctx);
     tick(waits[i]);
-    finish_headers(ctx, 3);
-    release_cycle = last_header_cycle;
-    expected = int'(release_cycle - end_cycle);
+    finish_headers(ctx, gaps[i], i % 2 == 1);
+    expected = int'(latency_end_cycle - end_cycle);
     if (expected > longest) longest = expected;
     tick(2);
     expect_read(REG_LATENCY_LAST, 32'(expected), "LATENCY_LAST");
@@ -1011,33 +1130,11 @@ task automatic random_apb(int transfers);
       if (addr == REG_RANGE_START) w = 32'($urandom_range(800));
       if (addr == REG_CP_COUNT) w = 32'($urandom_range(70));
       if (addr == REG_DET_CAP) w = 32'($urandom_range(1100));
+      if (addr == REG_CFAR_CFG && $urandom_range(1) == 0) w = random_cfar_cfg();
     end
     apb_access(write, addr, w, ($urandom_range(15) == 0) ? 4'($urandom) : STRB_ALL, data, err);
     if ($urandom_range(3) == 0) tick($urandom_range(4));
   end
-endtask
-
-// Last strobes of two contexts in one cycle, each already holding its other header
-task automatic release_pair(int first, int second, output longint unsigned release_cycle);
-  map_hdr_done = 1'b1;
-  map_hdr_done_ctx = CTX_W'(first);
-  tick();
-  map_hdr_done = 1'b0;
-  list_hdr_done = 1'b1;
-  list_hdr_done_ctx = CTX_W'(second);
-  tick();
-  list_hdr_done = 1'b0;
-  tick(3);
-  if (!m_live[first] || !m_live[second]) fail("context released before its last header");
-  release_cycle = cycle;
-  map_hdr_done = 1'b1;
-  map_hdr_done_ctx = CTX_W'(second);
-  list_hdr_done = 1'b1;
-  list_hdr_done_ctx = CTX_W'(first);
-  tick();
-  map_hdr_done  = 1'b0;
-  list_hdr_done = 1'b0;
-  if (m_live[first] || m_live[second]) fail("contexts not released together");
 endtask
 
 task automatic end_after(int ctx, int wait_cycles, ref longint unsigned end_cycle[NUM_CTX]);
@@ -1053,68 +1150,65 @@ task automatic check_latency(int expected, ref int longest, input string what);
   expect_read(REG_LATENCY_MAX, 32'(longest), {"LATENCY_MAX after ", what});
 endtask
 
-// Joint releases keep the longer latency, whichever context holds it. With one
-// strobe per header kind at most two contexts can be released in a cycle, and
-// we keep a third context live with the longest running count, which must not
-// be picked because it is not released.
-task automatic test_joint_release();
+// The latency ends at the header that the build names, not at the release:
+// a list header ahead of its map header, a map header of one context in the
+// cycle of another's list header, and a context that stays live after its
+// count has ended.
+task automatic test_latency_end();
   int ctx[NUM_CTX];
   longint unsigned end_cycle[NUM_CTX];
-  longint unsigned release_cycle;
-  int longest = 0;
-  int first;
-  if (!(MAP_EXPORT_EN && CFAR_EN)) return;
+  int longest;
+  logic [31:0] value;
+  apb_read(REG_LATENCY_MAX, value);
+  longest = int'(value);
   for (int i = 0; i < NUM_CTX; i++) begin
     start_frame(ctx[i]);
-    if (ctx[i] != i) fail("contexts not taken in order");
-    end_after(i, 5, end_cycle);
+    end_after(ctx[i], 5 + 20 * i, end_cycle);
   end
 
-  // Context 1 alone, then taken again so that it ends after context 2
-  tick(20);
-  finish_headers(1);
-  check_latency(int'(last_header_cycle - end_cycle[1]), longest, "single release");
-  start_frame(first);
-  if (first != 1) fail("context 1 not taken again");
-  end_after(1, 30, end_cycle);
-
-  // Contexts 1 and 2 together, context 2 waiting longer, context 0 longest of all
-  tick(40);
-  release_pair(1, 2, release_cycle);
-  if (!m_live[0]) fail("context 0 released with 1 and 2");
-  check_latency(int'(release_cycle - end_cycle[2]), longest, "release of contexts 1 and 2");
-
-  // Contexts 0 and 2 together, context 0 longer
-  for (int i = 1; i < NUM_CTX; i++) begin
-    start_frame(first);
-    if (first != i) fail("contexts 1 and 2 not taken again");
-    end_after(i, 10, end_cycle);
+  // Context 1, list header first where there is one
+  tick(30);
+  if (CFAR_EN) begin
+    header_done(1, ctx[1]);
+    check_latency(int'(latency_end_cycle - end_cycle[ctx[1]]), longest, "an early list header");
+    if (MAP_EXPORT_EN && !m_live[ctx[1]]) fail("context released before its map header");
+    tick(40);
+    if (MAP_EXPORT_EN) header_done(0, ctx[1]);
+    tick(2);
+    expect_read(REG_LATENCY_LAST, 32'(latency_end_cycle - end_cycle[ctx[1]]),
+                "LATENCY_LAST moved with the map header");
+  end else begin
+    header_done(0, ctx[1]);
+    check_latency(int'(latency_end_cycle - end_cycle[ctx[1]]), longest, "a map header");
   end
-  tick(25);
-  release_pair(2, 0, release_cycle);
-  check_latency(int'(release_cycle - end_cycle[0]), longest, "release of contexts 0 and 2");
 
-  // Contexts 0 and 1 together, context 1 longer
-  start_frame(first);
-  if (first != 0) fail("context 0 not taken again");
-  end_after(0, 15, end_cycle);
-  tick(10);
-  release_pair(0, 1, release_cycle);
-  check_latency(int'(release_cycle - end_cycle[1]), longest, "release of contexts 0 and 1");
-
-  // Contexts 0 and 2 together, context 2 longer
-  for (int i = 0; i < NUM_CTX; i++) begin
-    start_frame(first);
-    if (first != i) fail("contexts not taken in order");
-    end_after(i, 5, end_cycle);
+  // Map header of context 0 with the list header of context 2
+  tick(15);
+  if (MAP_EXPORT_EN && CFAR_EN) begin
+    latency_end_cycle = cycle;
+    map_hdr_done = 1'b1;
+    map_hdr_done_ctx = CTX_W'(ctx[0]);
+    list_hdr_done = 1'b1;
+    list_hdr_done_ctx = CTX_W'(ctx[2]);
+    tick();
+    map_hdr_done  = 1'b0;
+    list_hdr_done = 1'b0;
+    check_latency(int'(latency_end_cycle - end_cycle[ctx[2]]), longest,
+                  "a list header beside another context's map header");
+    tick(60);
+    header_done(1, ctx[0]);
+    check_latency(int'(latency_end_cycle - end_cycle[ctx[0]]), longest, "the last list header");
+    header_done(0, ctx[2]);
+    tick(2);
+    expect_read(REG_LATENCY_LAST, 32'(latency_end_cycle - end_cycle[ctx[0]]),
+                "LATENCY_LAST moved with a map header");
+  end else begin
+    finish_headers(ctx[2]);
+    check_latency(int'(latency_end_cycle - end_cycle[ctx[2]]), longest, "context 2");
+    tick(60);
+    finish_headers(ctx[0]);
+    check_latency(int'(latency_end_cycle - end_cycle[ctx[0]]), longest, "context 0");
   end
-  finish_headers(0);
-  check_latency(int'(last_header_cycle - end_cycle[0]), longest, "release of context 0");
-  start_frame(first);
-  if (first != 0) fail("context 0 not taken again");
-  end_after(0, 15, end_cycle);
-  release_pair(2, 0, release_cycle);
-  check_latency(int'(release_cycle - end_cycle[2]), longest, "second release of contexts 0 and 2");
   release_all();
 endtask
 
@@ -1143,6 +1237,7 @@ task automatic random_events();
     sym_dropped = 1'b0;
     ct_axi_err = 1'b0;
     map_axi_err = 1'b0;
+    list_axi_err = 1'b0;
     list_overflow = 1'b0;
     map_hdr_done = 1'b0;
     list_hdr_done = 1'b0;
@@ -1156,6 +1251,9 @@ task automatic random_events();
       c = live_list[$urandom_range(live_list.size()-1)];
       map_axi_err = $urandom_range(60) == 0;
       map_axi_err_ctx = CTX_W'(c);
+      c = live_list[$urandom_range(live_list.size()-1)];
+      list_axi_err = CFAR_EN && $urandom_range(60) == 0;
+      list_axi_err_ctx = CTX_W'(c);
       c = live_list[$urandom_range(live_list.size()-1)];
       list_overflow = $urandom_range(60) == 0;
       list_overflow_ctx = CTX_W'(c);
@@ -1172,12 +1270,13 @@ task automatic random_events();
   end
   {frame_start, frame_skipped, frame_end, sym_framed, sym_skipped, sym_done, ref_error} = '0;
   {axi_error_burst, busy, axi_outstanding, xform_req, doppler_req, cfar_req} = '0;
-  {sym_dropped, ct_axi_err, map_axi_err, list_overflow, map_hdr_done, list_hdr_done} = '0;
+  {sym_dropped, ct_axi_err, map_axi_err, list_axi_err, list_overflow, map_hdr_done} = '0;
+  list_hdr_done = 1'b0;
   framer_running = 1'b0;
 endtask
 
 task automatic test_random();
-  test_joint_release();
+  test_latency_end();
   for (int round = 0; round < 6; round++) begin
     events_on = 1;
     fork
@@ -1211,6 +1310,8 @@ task automatic run_test(string name);
       test_refusals();
       do_reset();
       test_tables();
+      do_reset();
+      test_setup_decision();
     end
     "frames": begin
       test_commit();
@@ -1219,6 +1320,7 @@ task automatic run_test(string name);
       test_abort();
       test_flags();
       test_latency();
+      test_latency_end();
     end
     "events": begin
       test_irq();
