@@ -6,7 +6,9 @@
 // bin, and each finished row leaves as binary32 cells in natural Doppler
 // order. The FFT, window and accumulator pipeline sits on the gated clock and
 // advances only when a sample (or, after the last one, a flush slot) is there
-// and the accumulator bank it heads for is free.
+// and the accumulator bank it heads for is free. Samples wait one cycle in an
+// input slot, so the advance is decided a cycle ahead and the gate request
+// leaves a flop.
 module lh_doppler
   import lh_pkg::*;
 (
@@ -76,11 +78,13 @@ module lh_doppler
   logic [COUNT_W-1:0] count_r;
   logic acc_done_r;
   logic [COUNT_W-1:0] total;
-  logic in_done;
+  logic in_full;
   logic stall;
+  logic stall_next;
   logic acc_done;
+  logic in_take;
   logic take;
-  logic flush;
+  logic adv_r;
   logic adv;
   logic last_cell_out;
   logic cfg_win_en;
@@ -105,18 +109,53 @@ module lh_doppler
     end
   end
 
-  assign in_done = (count_r >= total);
-
   assign o_frame_ready = i_rst_n && (state_r == ST_IDLE);
   assign o_frame_valid = (state_r == ST_RECORD);
   assign o_frame = frame_r;
   assign o_busy = (state_r != ST_IDLE);
 
-  assign o_in_ready = i_rst_n && (state_r == ST_RUN) && !in_done && !stall;
-  assign take = i_in_valid && o_in_ready;
-  assign flush = (state_r == ST_RUN) && in_done && !acc_done_r && !stall;
-  assign adv = take || flush;
-  assign o_gate_req = adv;
+  // Input slot
+  logic hold_valid_r;
+  logic hold_valid_nxt;
+  lh_cplx_t hold_data_r;
+
+  // The slot counts as accepted, so the frame closes its input once the
+  // sample in the slot is the last one
+  assign in_full = (count_r >= total) || (hold_valid_r && count_r == total - 1'b1);
+  assign o_in_ready = i_rst_n && (state_r == ST_RUN) && !in_full && (!hold_valid_r || adv);
+  assign in_take = i_in_valid && o_in_ready;
+  assign hold_valid_nxt = in_take || (hold_valid_r && !adv);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hold_valid_r <= 1'b0;
+    else hold_valid_r <= hold_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_take) hold_data_r <= i_in_data;
+  end
+
+  // Advance, decided a cycle ahead. It moves the slot into the pipeline, or
+  // after the last sample pushes a flush slot until the accumulator is done.
+  // Leaving RUN needs the last cell out, which comes after the last advance,
+  // so the next state does not enter here.
+  logic count_end_next;
+  logic acc_done_next;
+  logic adv_nxt;
+
+  assign count_end_next = (count_r >= total) || (adv && count_r == total - 1'b1);
+  assign acc_done_next = acc_done_r || acc_done;
+  assign adv_nxt = (state_r == ST_RUN) && !stall_next
+      && (hold_valid_nxt || (count_end_next && !acc_done_next));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) adv_r <= 1'b0;
+    else adv_r <= adv_nxt;
+  end
+
+  assign adv = adv_r;
+  assign take = adv && hold_valid_r;
+  assign o_gate_req = adv_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -236,8 +275,8 @@ module lh_doppler
 
   always_ff @(posedge gclk) begin
     if (adv) begin
-      s0_re_r <= take ? i_in_data.i : '0;
-      s0_im_r <= take ? i_in_data.q : '0;
+      s0_re_r <= hold_valid_r ? hold_data_r.i : '0;
+      s0_im_r <= hold_valid_r ? hold_data_r.q : '0;
       s0_windowed_r <= win_en_r;
       s0_count_r <= count_r;
     end
@@ -361,6 +400,7 @@ module lh_doppler
       .i_count        (fft_count),
       .i_slot_gen     (fft_gen),
       .o_stall        (stall),
+      .o_stall_next   (stall_next),
       .o_done         (acc_done),
       .i_rd_credit    (rd_credit),
       .o_rd_issue     (rd_issue),
@@ -436,29 +476,33 @@ module lh_doppler
   assign o_cell_tag   = out_word[CELL_W+:CELL_TAG_W];
 
 `ifndef SYNTHESIS
+  logic [COUNT_W-2:0] in_index;
   logic [SLOW_W-1:0] slow_index;
   logic [RANGE_W-1:0] expected_bin;
   logic [CH_W-1:0] expected_ch;
   logic [SLOW_W-1:0] slow_last;
 
+  // A sample taken now follows the one waiting in the slot
+  assign in_index = (COUNT_W - 1)'(count_r + COUNT_W'(hold_valid_r));
+
   always_comb begin
     case (frame_r.flen)
       FLEN_128: begin
-        slow_index = SLOW_W'(count_r[6:0]);
-        expected_ch = count_r[8:7];
-        expected_bin = count_r[16:9];
+        slow_index = SLOW_W'(in_index[6:0]);
+        expected_ch = in_index[8:7];
+        expected_bin = in_index[16:9];
         slow_last = SLOW_W'(127);
       end
       FLEN_256: begin
-        slow_index = SLOW_W'(count_r[7:0]);
-        expected_ch = count_r[9:8];
-        expected_bin = count_r[17:10];
+        slow_index = SLOW_W'(in_index[7:0]);
+        expected_ch = in_index[9:8];
+        expected_bin = in_index[17:10];
         slow_last = SLOW_W'(255);
       end
       default: begin
-        slow_index = count_r[8:0];
-        expected_ch = count_r[10:9];
-        expected_bin = count_r[18:11];
+        slow_index = in_index[8:0];
+        expected_ch = in_index[10:9];
+        expected_bin = in_index[18:11];
         slow_last = SLOW_W'(511);
       end
     endcase
@@ -466,7 +510,7 @@ module lh_doppler
 
   a_sample_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take |-> i_in_tag.ctx == frame_r.ctx && i_in_tag.bin == expected_bin
+      in_take |-> i_in_tag.ctx == frame_r.ctx && i_in_tag.bin == expected_bin
                && i_in_tag.ch == expected_ch && i_in_tag.first == (slow_index == '0)
                && i_in_tag.last == (slow_index == slow_last))
   else $error("lh_doppler: sample tag out of order");
@@ -495,6 +539,14 @@ module lh_doppler
   a_gate_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) adv |-> i_gate_en || i_test_en)
   else $error("lh_doppler: advance with the gated clock stopped");
+
+  a_advance_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adv |-> state_r == ST_RUN && !stall)
+  else $error("lh_doppler: advance outside a frame or into a stall");
+
+  a_flush_after_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) adv && !hold_valid_r |-> count_r >= total)
+  else $error("lh_doppler: flush slot before the last sample");
 
   a_cells_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cell_valid |-> state_r == ST_RUN)

@@ -26,6 +26,7 @@ module lh_doppler_acc
     input  logic        [COUNT_W-1:0] i_count,
     input  logic                      i_slot_gen,
     output logic                      o_stall,
+    output logic                      o_stall_next,
     output logic                      o_done,
     input  logic                      i_rd_credit,
     output logic                      o_rd_issue,
@@ -260,16 +261,29 @@ module lh_doppler_acc
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      full_r <= '0;
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (row_done && c_bank_r == b[0]) full_r[b] <= 1'b1;
-        else if (rd_issue && rd_row_last && rd_bank_r == b[0]) full_r[b] <= 1'b0;
-      end
+  logic [NUM_BANKS-1:0] full_nxt;
+
+  always_comb begin
+    full_nxt = full_r;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (row_done && c_bank_r == b[0]) full_nxt[b] = 1'b1;
+      else if (rd_issue && rd_row_last && rd_bank_r == b[0]) full_nxt[b] = 1'b0;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) full_r <= '0;
+    else full_r <= full_nxt;
+  end
+
+  // Stall of the next cycle, so that the engine can decide its advance, and
+  // its clock-gate request, one cycle ahead
+  logic p2_valid_nxt;
+  logic p2_bank_nxt;
+
+  assign p2_valid_nxt = i_adv ? p1_valid_r : p2_valid_r;
+  assign p2_bank_nxt  = i_adv ? bin[0] : p2_bank_r;
+  assign o_stall_next = p2_valid_nxt && full_nxt[p2_bank_nxt];
 
   // Banks
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -352,6 +366,14 @@ module lh_doppler_acc
   a_no_advance_on_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stall |-> !i_adv)
   else $error("lh_doppler_acc: advance while stalled");
+
+  a_stall_foreseen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_stall == $past(
+      o_stall_next
+  ))
+  else $error("lh_doppler_acc: stall differs from the one foreseen a cycle earlier");
 `endif
 
 endmodule
