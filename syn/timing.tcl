@@ -107,4 +107,48 @@ foreach name [lsort [array names worst "unit,*"]] {
     >> $reports/worst_path_by_unit.txt
 }
 
-puts [exec cat $reports/wns.txt $reports/tns.txt $reports/slack_by_unit.txt]
+# Clock-gate enables. A late enable clips the gated clock, so every ICG enable
+# pin must meet setup. Finding no ICG fails too, because the gates were then
+# lost in mapping. The verdict comes last, after every other report is out.
+set icg_cell ICGx1_ASAP7_75t_R
+set icg_enable_pin ENA
+set icg_count 0
+set icg_failing 0
+set icg_report [open $reports/icg_enable.txt w]
+puts $icg_report [format "%-60s %10s  %s" "enable pin" "slack(ps)" "start point"]
+foreach inst [get_cells -hierarchical *] {
+  if {[get_property $inst ref_name] ne $icg_cell} {
+    continue
+  }
+  incr icg_count
+  foreach candidate [get_pins -of_objects $inst] {
+    if {[get_property $candidate lib_pin_name] eq $icg_enable_pin} {
+      set pin $candidate
+    }
+  }
+  set icg_paths [find_timing_paths -to $pin -path_delay max]
+  if {[llength $icg_paths] == 0} {
+    incr icg_failing
+    puts $icg_report [format "%-60s %10s" [get_full_name $pin] "unconstrained"]
+    continue
+  }
+  set icg_path [lindex $icg_paths 0]
+  set slack [get_property $icg_path slack]
+  if {$slack < 0} {
+    incr icg_failing
+  }
+  puts $icg_report [format "%-60s %10.1f  %s" [get_full_name $pin] $slack \
+    [get_full_name [get_property $icg_path startpoint]]]
+}
+puts $icg_report "\n$icg_count clock gates, $icg_failing failing"
+close $icg_report
+
+puts [exec cat $reports/wns.txt $reports/tns.txt $reports/slack_by_unit.txt \
+  $reports/icg_enable.txt]
+
+if {$icg_count == 0} {
+  error "timing: no $icg_cell in the netlist"
+}
+if {$icg_failing > 0} {
+  error "timing: $icg_failing clock-gate enables fail setup, see $reports/icg_enable.txt"
+}
