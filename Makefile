@@ -10,11 +10,14 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 
-# Shipped builds: name and parameter overrides. The default build and the one
-# without map export need the CFAR detector, which is not in the tree yet.
-BUILDS := cfar0
+# Shipped builds: name and parameter overrides, the default build first
+BUILDS := default cfar0 nomap
+BUILD_default :=
+SLANG_default :=
 BUILD_cfar0 := -GCFAR_EN=0 -GMAP_EXPORT_EN=1
 SLANG_cfar0 := -G CFAR_EN=0 -G MAP_EXPORT_EN=1
+BUILD_nomap := -GCFAR_EN=1 -GMAP_EXPORT_EN=0
+SLANG_nomap := -G CFAR_EN=1 -G MAP_EXPORT_EN=0
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
   --x-initial unique --x-assign unique -Irtl -Idv/models

@@ -269,6 +269,8 @@ module lh_isac
       .i_ct_axi_err_ctx   (ct_axi_err_ctx),
       .i_map_axi_err      (map_axi_err),
       .i_map_axi_err_ctx  (map_axi_err_ctx),
+      .i_list_axi_err     (list_axi_err),
+      .i_list_axi_err_ctx (list_axi_err_ctx),
       .i_axi_error_burst  (axi_error_burst),
       .i_map_hdr_done     (map_hdr_done),
       .i_map_hdr_done_ctx (map_hdr_done_ctx),
@@ -528,6 +530,10 @@ module lh_isac
         .o_busy         (map_busy)
     );
   end else begin : g_no_mapx
+    logic unused_map_inputs;
+
+    // Settings only the map export reads
+    assign unused_map_inputs = ^{map_base, ctx_dropped};
     assign map_frame_ready = 1'b1;
     assign map_cell_ready = 1'b1;
     assign wr_req_valid[WR_CLIENT_MAP] = 1'b0;
