@@ -34,3 +34,25 @@ TESTS += cfar_list_reset
 cfar_list_reset_TOP := tb_cfar_list
 cfar_list_reset_ARGS := +test=reset
 cfar_list_reset_SEED := 2
+
+tb_cfar_unit_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f rtl/lh_doppler_float.sv -f rtl/lh_cfar.f \
+  dv/models/lh_axi_mem.sv dv/units/cfar_list/tb_cfar_unit.sv
+
+TESTS += cfar_list_unit_gating
+cfar_list_unit_gating_TOP := tb_cfar_unit
+cfar_list_unit_gating_ARGS := +test=m128
+
+TESTS += cfar_list_unit_slow_feed
+cfar_list_unit_slow_feed_TOP := tb_cfar_unit
+cfar_list_unit_slow_feed_ARGS := +test=m256
+cfar_list_unit_slow_feed_SEED := 4
+
+TESTS += cfar_list_unit_forced
+cfar_list_unit_forced_TOP := tb_cfar_unit
+cfar_list_unit_forced_ARGS := +test=forced
+cfar_list_unit_forced_SEED := 6
+
+TESTS += cfar_list_unit_test_en
+cfar_list_unit_test_en_TOP := tb_cfar_unit
+cfar_list_unit_test_en_ARGS := +test=test_en
+cfar_list_unit_test_en_SEED := 8
