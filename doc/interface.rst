@@ -495,7 +495,8 @@ Word   Header content
 =====  ===================================================================
 0      magic 0x5444_484C
 1      frame sequence number
-2      entries written
+2      entries written, the smaller of detections found and ``DET_CAP``,
+       whether or not their writes succeeded
 3      flags, as in the map header, with ``OVERFLOW`` when detections past
        ``DET_CAP`` were dropped
 4      ``DET_CAP``
@@ -541,7 +542,8 @@ All arithmetic is on integers. Each binary32 cell ``P`` is turned into its
 fixed-point form ``X = P x 2^(4 - 2E)``, where ``E`` is the frame exponent
 (map header word 3). The Doppler engine produces every cell as an integer
 multiple of ``2^(2E - 4)`` below ``2^62`` before rounding to 24 significant
-bits, so ``X`` is an exact integer of at most 63 bits. Bits of ``X`` below
+bits, so ``X`` is an exact integer of at most 63 bits. Cells are always
+finite. Bits of ``X`` below
 ``2^0`` are dropped, which can only happen for frame exponents below -60.
 
 A cell ``(n, d)`` is a detection when all four tests below pass:
@@ -797,8 +799,8 @@ Clock gating and measurement
 ----------------------------
 
 The shared engine and the Doppler engine are clocked only in cycles where they
-advance, and the detector only while it holds cells not yet decided or a list
-not yet finished. The shared engine runs 2048 clocks for each 2740-clock symbol at full
+advance, and the detector's decision pipeline only while it holds cells not
+yet decided or detections not yet handed to the list writer. The shared engine runs 2048 clocks for each 2740-clock symbol at full
 rate, plus a flush of its pipeline at the end of each frame, and the Doppler
 engine runs ``4 x 256 x M`` clocks per frame plus a flush. ``CG_CTRL`` forces
 each clock on for debug, and ``i_test_en`` forces every gate open. The
