@@ -3,7 +3,8 @@
 // channels. The framer counts samples from the beat that channel 0 accepted
 // at the marker, strips each cyclic prefix and writes the 1024 useful samples
 // of a symbol into a free bank, or turns the symbol into a token when both
-// banks are taken. Finished symbols and tokens are announced in order.
+// banks are taken. Finished symbols and tokens are announced in order, and
+// every abort is acknowledged after the last entry announced before it.
 module lh_ingest
   import lh_pkg::*;
 (
@@ -35,6 +36,7 @@ module lh_ingest
     output logic         o_sym_valid,
     input  logic         i_sym_ready,
     output lh_sym_info_t o_sym_info,
+    output logic         o_abort_ack,
 
     input  logic                    i_sb_rd_en,
     input  logic                    i_sb_rd_bank,
@@ -414,7 +416,8 @@ module lh_ingest
       .i_rst_n      (i_rst_n),
       .i_token      (last_useful && has_ctx && !cur_has_bank),
       .i_data       (last_useful && has_ctx && cur_has_bank),
-      .i_abort      (abort_frame),
+      .i_abort      (i_abort),
+      .i_abort_frame(abort_frame),
       .i_partial    (abort_partial),
       .i_ctx        (frame_ctx_r),
       .i_frame      (frame_num_r),
@@ -425,7 +428,8 @@ module lh_ingest
       .i_shift      (shift),
       .o_sym_valid  (o_sym_valid),
       .i_sym_ready  (i_sym_ready),
-      .o_sym_info   (o_sym_info)
+      .o_sym_info   (o_sym_info),
+      .o_abort_ack  (o_abort_ack)
   );
 
 `ifndef SYNTHESIS

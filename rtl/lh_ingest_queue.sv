@@ -3,7 +3,8 @@
 // run of dropped symbols of one frame closed by a data symbol, an abort entry
 // or the end of the frame. Dropped symbols that arrive while a run is open
 // only raise its count, and the output expands the records back into single
-// entries in symbol order.
+// entries in symbol order. Every abort is acknowledged in the place of an
+// entry once everything queued before it has been taken.
 module lh_ingest_queue
   import lh_pkg::*;
 #(
@@ -15,6 +16,7 @@ module lh_ingest_queue
     input logic                   i_token,
     input logic                   i_data,
     input logic                   i_abort,
+    input logic                   i_abort_frame,
     input logic                   i_partial,
     input logic [      CTX_W-1:0] i_ctx,
     input logic [RUN_FRAME_W-1:0] i_frame,
@@ -27,11 +29,13 @@ module lh_ingest_queue
 
     output logic         o_sym_valid,
     input  logic         i_sym_ready,
-    output lh_sym_info_t o_sym_info
+    output lh_sym_info_t o_sym_info,
+    output logic         o_abort_ack
 );
 
   localparam int COUNT_W = SYM_W + 1;
   localparam int RECORD_DEPTH = 8;
+  localparam int RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
 
   typedef enum logic [1:0] {
     TAIL_NONE  = 2'd0,
@@ -70,7 +74,7 @@ module lh_ingest_queue
   always_comb begin
     event_in.token   = i_token;
     event_in.data    = i_data;
-    event_in.aborted = i_abort;
+    event_in.aborted = i_abort_frame;
     event_in.partial = i_partial;
     event_in.ctx     = i_ctx;
     event_in.frame   = i_frame;
@@ -104,16 +108,18 @@ module lh_ingest_queue
   logic fifo_pop;
   logic fifo_empty;
   logic fifo_full;
-  logic [$clog2(RECORD_DEPTH+1)-1:0] fifo_count;
+  logic [RECORD_COUNT_W-1:0] fifo_count;
   record_t push_record;
   record_t head_record;
 
   logic steal;
   logic open_live;
   logic handshake;
+  logic ack_due;
 
-  assign fifo_pop = !cur_valid_r && !fifo_empty;
-  assign steal = !cur_valid_r && fifo_empty && open_valid_r;
+  // Nothing behind a due acknowledgement may pass it
+  assign fifo_pop = !cur_valid_r && !fifo_empty && !ack_due;
+  assign steal = !cur_valid_r && fifo_empty && open_valid_r && !ack_due;
   assign open_live = open_valid_r && !steal;
   assign fifo_push = event_out.data || event_out.aborted || (event_out.token && event_out.last);
   assign handshake = o_sym_valid && i_sym_ready;
@@ -197,6 +203,43 @@ module lh_ingest_queue
     end
   end
 
+  // Abort acknowledgement
+  // The acknowledgement travels the delay line beside the abort's own event,
+  // and then waits for the records that were stored ahead of it. Only the
+  // latest abort is answered: a new abort moves the acknowledgement behind
+  // everything queued so far, which also covers the older abort.
+  logic [SHIFT_LAT-1:0] ack_delay_r;
+  logic ack_arrive;
+  logic ack_wait_r;
+  logic [RECORD_COUNT_W-1:0] ack_ahead_r;
+
+  assign ack_arrive = ack_delay_r[SHIFT_LAT-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ack_delay_r <= '0;
+    else if (i_abort) ack_delay_r <= SHIFT_LAT'(1);
+    else ack_delay_r <= {ack_delay_r[SHIFT_LAT-2:0], 1'b0};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_wait_r  <= 1'b0;
+      ack_ahead_r <= '0;
+    end else if (i_abort) begin
+      ack_wait_r <= 1'b0;
+    end else if (ack_arrive) begin
+      ack_wait_r  <= 1'b1;
+      ack_ahead_r <= fifo_count + RECORD_COUNT_W'(fifo_push) - RECORD_COUNT_W'(fifo_pop);
+    end else if (o_abort_ack) begin
+      ack_wait_r <= 1'b0;
+    end else if (ack_wait_r && fifo_pop) begin
+      ack_ahead_r <= ack_ahead_r - 1'b1;
+    end
+  end
+
+  assign ack_due = ack_wait_r && (ack_ahead_r == '0) && !cur_valid_r;
+  assign o_abort_ack = ack_due && i_sym_ready;
+
   // Entry at the head
   logic head_token;
   logic head_data;
@@ -223,7 +266,9 @@ module lh_ingest_queue
 
 `ifndef SYNTHESIS
   a_one_event :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_token, i_data, i_abort}))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_token, i_data, i_abort_frame}
+  ))
   else $error("lh_ingest_queue: two framer events in one cycle");
 
   a_shift_ready :
@@ -255,6 +300,21 @@ module lh_ingest_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cur_valid_r |-> (head_token || cur_r.tail != TAIL_NONE))
   else $error("lh_ingest_queue: empty record at the head");
+
+  // The abort closes any open run in the cycle its acknowledgement arrives
+  a_ack_after_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (ack_arrive && !i_abort) |-> (!open_valid_r || fifo_push || steal))
+  else $error("lh_ingest_queue: acknowledgement ahead of an open token run");
+
+  a_ack_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort_ack |-> !o_sym_valid)
+  else $error("lh_ingest_queue: acknowledgement beside an entry");
+
+  a_ack_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ack_wait_r |-> (ack_ahead_r <= fifo_count))
+  else $error("lh_ingest_queue: acknowledgement behind more records than are stored");
 
   a_valid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

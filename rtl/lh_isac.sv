@@ -103,6 +103,7 @@ module lh_isac
   logic sym_valid;
   logic sym_ready;
   lh_sym_info_t sym_info;
+  logic abort_ack;
   logic sb_rd_en;
   logic sb_rd_bank;
   logic [CH_W-1:0] sb_rd_ch;
@@ -317,6 +318,7 @@ module lh_isac
       .o_sym_valid      (sym_valid),
       .i_sym_ready      (sym_ready),
       .o_sym_info       (sym_info),
+      .o_abort_ack      (abort_ack),
       .i_sb_rd_en       (sb_rd_en),
       .i_sb_rd_bank     (sb_rd_bank),
       .i_sb_rd_ch       (sb_rd_ch),
@@ -331,6 +333,7 @@ module lh_isac
       .i_rst_n          (i_rst_n),
       .i_test_en        (i_test_en),
       .i_abort          (abort),
+      .i_abort_ack      (abort_ack),
       .i_sym_valid      (sym_valid),
       .o_sym_ready      (sym_ready),
       .i_sym_info       (sym_info),

@@ -3,12 +3,15 @@
 // and then IFFT channel 0 to 3 from the frequency buffer, and a token passes to
 // the corner turn once every earlier block has left the engine. Block reads
 // are contiguous, so each block enters the engine as 256 back-to-back beats.
+// After an abort every data symbol taken before the framer acknowledges the
+// abort is dropped as a token.
 module lh_xform_sched
   import lh_pkg::*;
 (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
     input  logic                                        i_abort,
+    input  logic                                        i_abort_ack,
     input  logic                                        i_sym_valid,
     output logic                                        o_sym_ready,
     input  lh_sym_info_t                                i_sym_info,
@@ -52,10 +55,6 @@ module lh_xform_sched
   localparam int CREDIT_W = $clog2(STAGE_GROUPS + 1);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_BLOCK - 1);
   localparam logic [CH_W-1:0] LAST_CH = CH_W'(NUM_CH - 1);
-  // An abort with no frame open brings no abort entry. The framer offers that
-  // entry within a few cycles, so this long a silence ends the abort.
-  localparam int ABORT_QUIET = 64;
-  localparam int QUIET_W = $clog2(ABORT_QUIET + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -82,8 +81,6 @@ module lh_xform_sched
   lh_sym_info_t entry_r;
   lh_sym_info_t cur_r, cur_nxt;
   logic abort_r;
-  logic [QUIET_W-1:0] quiet_r;
-  logic abort_quiet;
   logic [CREDIT_W-1:0] credits_r;
   logic [CH_W-1:0] ch_r, ch_nxt;
   logic [BEAT_W-1:0] beat_r, beat_nxt;
@@ -103,7 +100,7 @@ module lh_xform_sched
   logic drained;
   logic token_pass;
   logic flush_wanted;
-  logic flush_r;
+  logic gate_req_r;
   logic fb_free;
 
   logic request_valid;
@@ -141,7 +138,6 @@ module lh_xform_sched
   assign drained = !pipe_busy && !i_eng_holding;
   assign token_pass = (state_r == ST_TOKEN) && drained && credit_ok;
   assign start_ifft = (state_r == ST_IFFT_WAIT) && ifft_ready;
-  assign abort_quiet = (quiet_r == QUIET_W'(ABORT_QUIET));
   assign take_credit = (token_pass || (start_ifft && (ch_r == '0))) && group_first;
 
   // Sequence of one symbol
@@ -225,18 +221,16 @@ module lh_xform_sched
       ch_r <= '0;
       beat_r <= '0;
       abort_r <= 1'b0;
-      quiet_r <= '0;
       credits_r <= CREDIT_W'(STAGE_GROUPS);
       o_tok_valid <= 1'b0;
     end else begin
       state_r <= state_nxt;
       ch_r <= ch_nxt;
       beat_r <= beat_nxt;
-      if ((token_pass && cur_r.tag.abort) || abort_quiet) abort_r <= i_abort;
-      else if (i_abort) abort_r <= 1'b1;
-      if (!abort_r || i_abort || i_sym_valid || entry_valid_r) quiet_r <= '0;
-      else quiet_r <= quiet_r + 1'b1;
-      credits_r   <= credits_r - CREDIT_W'(take_credit) + CREDIT_W'(i_stage_credit);
+      // The acknowledgement comes after every entry announced before the
+      // abort, so an abort in its cycle still waits for its own.
+      abort_r <= i_abort || (abort_r && !i_abort_ack);
+      credits_r <= credits_r - CREDIT_W'(take_credit) + CREDIT_W'(i_stage_credit);
       o_tok_valid <= token_pass;
     end
   end
@@ -340,20 +334,23 @@ module lh_xform_sched
   // Engine clock. We flush only while something waits on the engine output (a
   // token, the end of a frame, an IFFT stalled on a staging credit or on an FFT
   // block still inside), never because a symbol or the divider is late. The
-  // request is registered to keep the gate enable path short, which costs one
-  // idle edge after the last block has left.
+  // request is decided a cycle ahead from the beat arriving from the buffers
+  // and registered, so the gate enable comes straight from a flop. A flush
+  // costs one idle edge after the last block has left, because the holding
+  // flag is seen a cycle late.
   assign flush_wanted = (state_r == ST_TOKEN) || (state_r == ST_FLUSH)
       || ((state_r == ST_IFFT_WAIT) && (((ch_r == '0) && !credit_ok)
       || (!i_fb_full[ch_r] && i_eng_holding_forward)));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) flush_r <= 1'b0;
-    else flush_r <= flush_wanted && i_eng_holding;
+    if (!i_rst_n) gate_req_r <= 1'b0;
+    else gate_req_r <= arrive_valid || (flush_wanted && i_eng_holding);
   end
 
-  assign o_gate_req = o_eng_valid || flush_r;
+  assign o_gate_req = gate_req_r;
 
-  assign o_busy = entry_valid_r || (state_r != ST_IDLE) || pipe_busy || i_eng_holding || o_tok_valid;
+  assign o_busy = entry_valid_r || (state_r != ST_IDLE) || pipe_busy || i_eng_holding || o_tok_valid
+      || abort_r;
 
 `ifndef SYNTHESIS
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_sym_valid && !o_sym_ready) |=> i_sym_valid)
@@ -369,6 +366,16 @@ module lh_xform_sched
   else $error("xform sched: two bank releases in one cycle");
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tok_valid |-> !o_eng_valid && !i_eng_holding)
   else $error("xform sched: token passed with blocks in the engine");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_eng_valid |-> o_gate_req)
+  else $error("xform sched: beat fed without a gate request");
+
+  // Abort handshake
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_ack |-> abort_r)
+  else $error("xform sched: abort acknowledged with no abort outstanding");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort_ack |-> (o_sym_ready && !i_sym_valid))
+  else $error("xform sched: abort acknowledged beside a symbol offer");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (take_entry && entry_r.tag.abort) |-> abort_r)
+  else $error("xform sched: abort entry after the abort was acknowledged");
 
   // Entry shift never wraps and leaves every component within half scale
   for (genvar lane = 0; lane < LANES; lane++) begin : g_entry

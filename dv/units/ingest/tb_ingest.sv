@@ -33,6 +33,7 @@ module tb_ingest;
   logic sym_valid;
   logic sym_ready;
   lh_sym_info_t sym_info;
+  logic abort_ack;
   logic sb_rd_en;
   logic sb_rd_bank;
   logic [CH_W-1:0] sb_rd_ch;
@@ -66,6 +67,7 @@ module tb_ingest;
       .o_sym_valid      (sym_valid),
       .i_sym_ready      (sym_ready),
       .o_sym_info       (sym_info),
+      .o_abort_ack      (abort_ack),
       .i_sb_rd_en       (sb_rd_en),
       .i_sb_rd_bank     (sb_rd_bank),
       .i_sb_rd_ch       (sb_rd_ch),
@@ -227,6 +229,7 @@ module tb_ingest;
     int framed;
     int skipped;
     int announced;
+    int tokens;
     bit ended;
     bit aborted;
     bit closed;
@@ -266,6 +269,15 @@ module tb_ingest;
 
   bit marker_pending = 1'b0;
   bit running_prev = 1'b0;
+
+  // Abort acknowledgement. One is owed from an abort until the framer gives
+  // it. Every frame started before the latest abort must be fully announced by
+  // then, and no frame started after it may be announced earlier.
+  localparam int ACK_PROMPT = 16;
+  bit ack_owed = 1'b0;
+  int ack_frames = 0;
+  int ack_ready_cycles = 0;
+  int stat_acks = 0;
   longint frame_end_edge = -1;
 
   // Entries must leave promptly: two symbols after a symbol was framed its
@@ -392,6 +404,8 @@ module tb_ingest;
     for (int stage = 0; stage < SB_RD_LAT; stage++) read_pipe[stage].valid = 1'b0;
     running_prev = 1'b0;
     enable_off_edge = -1;
+    ack_owed = 1'b0;
+    ack_ready_cycles = 0;
     total_framed = 0;
     total_announced = 0;
     idle_with_backlog = 0;
@@ -422,6 +436,7 @@ module tb_ingest;
       return;
     end
     if (!enable) fail("frame started while ENABLE was low");
+    if (abort) fail("frame started in the cycle of an abort");
     if (current_frame() >= 0) begin
       frame_t prev;
       prev = frames[current_frame()];
@@ -438,6 +453,7 @@ module tb_ingest;
     fr.framed = 0;
     fr.skipped = 0;
     fr.announced = 0;
+    fr.tokens = 0;
     fr.ended = 1'b0;
     fr.aborted = 1'b0;
     fr.closed = 1'b0;
@@ -520,6 +536,30 @@ module tb_ingest;
     end
     model_state = M_IDLE;
     marker_pending = 1'b0;
+    ack_owed = 1'b1;
+    ack_frames = frames.size();
+  endtask
+
+  function automatic bit frames_before_abort_closed();
+    for (int fi = 0; fi < ack_frames; fi++)
+    if (frames[fi].has_ctx && !frames[fi].closed) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic observe_ack();
+    stat_acks++;
+    if (!ack_owed) fail("abort acknowledged with none owed");
+    if (!sym_ready) fail("abort acknowledged while the engine side was not ready");
+    if (sym_valid) fail("abort acknowledged beside an entry");
+    for (int fi = 0; fi < ack_frames; fi++)
+      if (frames[fi].has_ctx && !frames[fi].closed)
+        fail($sformatf(
+             "abort acknowledged with %0d of %0d symbols of frame %0d announced",
+             frames[fi].announced,
+             frames[fi].framed,
+             frames[fi].number
+             ));
+    ack_owed = 1'b0;
   endtask
 
   // A framed symbol that the abort caught: strictly cut if the abort came
@@ -552,6 +592,8 @@ module tb_ingest;
       return;
     end
     fi = announce_index;
+    if (ack_owed && fi >= ack_frames)
+      fail($sformatf("frame %0d announced before the abort was acknowledged", frames[fi].number));
     if (int'(tag.ctx) != frames[fi].ctx)
       fail($sformatf("entry context %0d, expected %0d", tag.ctx, frames[fi].ctx));
     if (tag.frame != RUN_FRAME_W'(frames[fi].number))
@@ -586,6 +628,7 @@ module tb_ingest;
       outcome = abort_outcome(index);
       if (tag.token) begin
         stat_tokens++;
+        frames[fi].tokens++;
         if (framed[index].has_bank) begin
           if (outcome == 1) fail($sformatf("symbol %0d dropped although a bank was free", sym));
           framed[index].cleared = 1'b1;
@@ -643,6 +686,8 @@ module tb_ingest;
         end
       end
 
+      // An acknowledgement in the cycle of a new abort answers the older one
+      if (abort_ack) observe_ack();
       if (abort) observe_abort();
       if (frame_start) observe_frame_start();
       if (sym_framed) observe_symbol(1'b1);
@@ -690,8 +735,12 @@ module tb_ingest;
         bank_held[bank_release_id] = 1'b0;
       end
 
-      // Announcements
+      // Announcements and acknowledgements
       if (sym_valid && sym_ready) observe_entry();
+      if (ack_owed && !abort && sym_ready && !sym_valid && frames_before_abort_closed())
+        ack_ready_cycles++;
+      else ack_ready_cycles = 0;
+      if (ack_ready_cycles == ACK_PROMPT) fail("abort acknowledgement held back");
       if (!sym_valid && total_announced < total_framed - 2) idle_with_backlog++;
       else idle_with_backlog = 0;
       if (idle_with_backlog == 4) fail("finished symbols held back while nothing was offered");
@@ -864,7 +913,7 @@ module tb_ingest;
       @(posedge clk);
       busy = reading || read_queue.size() > 0 || release_queue.size() > 0 || bank_held[0] || bank_held[1];
       foreach (frames[fi]) if (frames[fi].has_ctx && !frames[fi].closed) busy = 1'b1;
-      if (!busy && !sym_valid) break;
+      if (!busy && !sym_valid && !ack_owed) break;
       if (cyc > limit) begin
         fail("drain timed out");
         break;
@@ -938,10 +987,11 @@ module tb_ingest;
     drain();
     check_frames_complete();
     $display(
-        "tb_ingest %s: runs %0d frames %0d (context %0d, skipped %0d) data %0d tokens %0d aborts %0d samples %0d",
+        "tb_ingest %s: runs %0d frames %0d (context %0d, skipped %0d) data %0d tokens %0d aborts %0d (acknowledged %0d) samples %0d",
         test_name, stat_runs, stat_frames, stat_ctx_frames, stat_skipped_frames, stat_data,
-        stat_tokens, stat_aborts, stat_samples_checked);
+        stat_tokens, stat_aborts, stat_acks, stat_samples_checked);
     if (stat_samples_checked == 0) fail("no bank data was checked");
+    if (stat_aborts != 0 && stat_acks == 0) fail("no abort was acknowledged");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "tb_ingest %s: %0d errors", test_name, errors);
     $finish;

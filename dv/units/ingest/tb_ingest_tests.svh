@@ -433,6 +433,120 @@ task automatic test_random();
   end
 endtask
 
+// A full frame after an abort, with every symbol kept
+task automatic clean_frame(int offset);
+  int fi;
+  arm(offset, FLEN_128);
+  stop_in_frame(0, 3);
+  drain();
+  fi = frames.size() - 1;
+  if (frames[fi].run != run_count || frames[fi].aborted || !frames[fi].ended
+      || frames[fi].framed != frames[fi].length || frames[fi].tokens != 0)
+    fail($sformatf(
+         "frame after the abort not clean: %0d of %0d framed, %0d tokens, aborted %0d",
+         frames[fi].framed,
+         frames[fi].length,
+         frames[fi].tokens,
+         frames[fi].aborted
+         ));
+endtask
+
+// Abort in each framer state, each followed by a clean frame. The
+// acknowledgement checks run in the monitor.
+task automatic test_abort_cases();
+  int values[CP_TABLE_DEPTH];
+  int fi;
+  int runs_before;
+  int tokens_before;
+  values = '{default: 18};
+  values[0] = 40;
+  set_cp_table(3, values);
+
+  // Idle, with entries of the last frame still waiting on a stalled engine.
+  // A second abort follows before the first is acknowledged.
+  arm(20, FLEN_128);
+  wait_symbol(0, 120);
+  engine_stall = 1'b1;
+  enable <= 1'b0;
+  enable_off_edge = cyc;
+  wait_idle();
+  wait_cycles(20);
+  fi = frames.size() - 1;
+  if (frames[fi].announced == frames[fi].framed) fail("idle case: no entry left waiting");
+  pulse_abort();
+  wait_cycles(3);
+  pulse_abort();
+  wait_cycles(300);
+  if (!ack_owed) fail("idle case: abort acknowledged ahead of waiting entries");
+  engine_stall = 1'b0;
+  drain();
+  if (frames[fi].aborted || frames[fi].announced != frames[fi].length)
+    fail("idle case: the last frame did not complete");
+  clean_frame(5);
+
+  // The cycle in which the next frame would start
+  arm(7, FLEN_128);
+  wait_symbol(0, 127);
+  forever begin
+    @(posedge clk);
+    #1;
+    if (running && !u_dut.frame_open_r && u_dut.beat_valid_r) break;
+  end
+  fi = frames.size() - 1;
+  begin
+    longint next_sym;
+    longint next_first_sample;
+    next_sym = frames[fi].first_sym + frames[fi].length;
+    next_first_sample = useful_start(next_sym) - run_cp[next_sym%run_cp_count];
+    if (!frames[fi].ended || min_accepted_samples() <= next_first_sample)
+      fail("frame start case: the abort missed the frame boundary");
+  end
+  runs_before = frames_in_run;
+  abort = 1'b1;
+  enable = 1'b0;
+  @(posedge clk);
+  #1;
+  abort = 1'b0;
+  drain();
+  if (frames_in_run != runs_before) fail("frame start case: a frame started on the abort");
+  if (frames[fi].aborted || frames[fi].announced != frames[fi].length)
+    fail("frame start case: the frame before did not complete");
+  clean_frame(11);
+
+  // Mid-frame, while a symbol is being written to a bank
+  arm(30, FLEN_128);
+  wait_symbol(0, 6);
+  wait_cycles(400);
+  if (!framed[$].has_bank || framed[$].complete_seen)
+    fail("bank case: no symbol was being written");
+  pulse_abort();
+  drain();
+  fi = frames.size() - 1;
+  if (!frames[fi].aborted) fail("bank case: frame not aborted");
+  clean_frame(2);
+
+  // In a run of tokens while the engine holds both banks
+  tokens_before = stat_tokens;
+  arm(0, FLEN_128);
+  wait_symbol(0, 4);
+  engine_stall = 1'b1;
+  wait_symbol(0, 10);
+  wait_cycles(300);
+  if (framed[$].has_bank || framed[$-1].has_bank || framed[$-2].has_bank)
+    fail("token case: the abort did not fall in a token run");
+  pulse_abort();
+  wait_cycles(500);
+  engine_stall = 1'b0;
+  drain();
+  fi = frames.size() - 1;
+  if (!frames[fi].aborted || frames[fi].tokens < 3)
+    fail($sformatf("token case: %0d tokens before the abort entry", frames[fi].tokens));
+  clean_frame(9);
+
+  if (stat_aborts != 5) fail($sformatf("%0d aborts seen, expected 5", stat_aborts));
+  if (stat_acks < 4) fail($sformatf("%0d acknowledgements for 4 separate aborts", stat_acks));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "basic": test_basic();
@@ -443,6 +557,7 @@ task automatic run_test(string name);
     "tokens": test_tokens();
     "skip": test_skip();
     "abort": test_abort();
+    "abort_cases": test_abort_cases();
     "enable_off": test_enable_off();
     "reset": test_reset();
     "random": test_random();

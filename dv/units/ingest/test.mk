@@ -32,6 +32,10 @@ TESTS += ingest_abort
 ingest_abort_TOP := tb_ingest
 ingest_abort_ARGS := +test=abort
 
+TESTS += ingest_abort_cases
+ingest_abort_cases_TOP := tb_ingest
+ingest_abort_cases_ARGS := +test=abort_cases
+
 TESTS += ingest_enable_off
 ingest_enable_off_TOP := tb_ingest
 ingest_enable_off_ARGS := +test=enable_off

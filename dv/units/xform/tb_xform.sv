@@ -74,6 +74,7 @@ module tb_xform;
   logic override;
   logic busy;
   logic abort;
+  logic abort_ack;
 
   assign gate_en = gate_req || override;
 
@@ -82,6 +83,7 @@ module tb_xform;
       .i_rst_n          (rst_n),
       .i_test_en        (1'b0),
       .i_abort          (abort),
+      .i_abort_ack      (abort_ack),
       .i_sym_valid      (sym_valid),
       .o_sym_ready      (sym_ready),
       .i_sym_info       (sym_info),
@@ -129,6 +131,8 @@ module tb_xform;
     bit bank;
     bit lost;
     bit blank;
+    bit taken;
+    bit expect_drop;
     int xi[NUM_CH][FFT_N];
     int xq[NUM_CH][FFT_N];
     logic [NUM_CH-1:0][SHIFT_W-1:0] shift;
@@ -138,9 +142,16 @@ module tb_xform;
   int enabled_cycles = 0;
   bit measuring = 1'b0;
 
+  // The framer's offers in order, each an entry or an abort acknowledgement
+  typedef struct {
+    bit ack;
+    lh_sym_info_t info;
+  } offer_t;
+
   symbol_c by_key[int];
   symbol_c announced[$];
-  lh_sym_info_t offers[$];
+  offer_t offers[$];
+  int acks_queued = 0;
   int symbol_count = 0;
   int tokens_forced = 0;
 
@@ -168,6 +179,8 @@ module tb_xform;
     symbol.tag.frame = RUN_FRAME_W'(frame);
     symbol.tag.sym = SYM_W'(sym);
     symbol.tag.last = last;
+    symbol.taken = 1'b0;
+    symbol.expect_drop = 1'b0;
     symbol.lost = force_lost || ($urandom_range(1, 100) <= lost_percent);
     symbol.blank = ($urandom_range(1, 100) <= blank_percent);
     if (force_token || (bank_busy[0] && bank_busy[1])) begin
@@ -203,25 +216,76 @@ module tb_xform;
     return symbol;
   endfunction
 
+  // Between an abort and its acknowledgement the framer may still announce
+  // entries it finished before the abort. Their symbols must be dropped.
+  bit ack_to_offer = 1'b0;
+
   function automatic void announce(symbol_c symbol);
-    lh_sym_info_t info;
-    info.tag = symbol.tag;
-    info.bank = symbol.bank;
-    info.shift = symbol.shift;
+    offer_t offer;
+    offer.ack = 1'b0;
+    offer.info.tag = symbol.tag;
+    offer.info.bank = symbol.bank;
+    offer.info.shift = symbol.shift;
+    if (ack_to_offer && symbol.has_data) symbol.expect_drop = 1'b1;
     by_key[key(symbol.tag.frame, symbol.tag.sym)] = symbol;
     announced.push_back(symbol);
-    offers.push_back(info);
+    offers.push_back(offer);
     measuring = 1'b1;
   endfunction
 
-  // Offers are held until taken
+  function automatic void acknowledge();
+    offer_t offer;
+    offer.ack  = 1'b1;
+    offer.info = '0;
+    offers.push_back(offer);
+    acks_queued++;
+    ack_to_offer = 1'b0;
+  endfunction
+
+  // Offers are held until taken. An acknowledgement takes the place of an
+  // entry in a cycle where the scheduler is ready.
   always @(negedge clk) begin
-    sym_valid <= (offers.size() != 0) && rst_n;
-    if (offers.size() != 0) sym_info <= offers[0];
+    sym_valid <= (offers.size() != 0) && !offers[0].ack && rst_n;
+    abort_ack <= (offers.size() != 0) && offers[0].ack && rst_n && sym_ready;
+    if (offers.size() != 0) sym_info <= offers[0].info;
   end
+
+  // An abort drops every symbol not yet transformed, and a newer abort makes
+  // an acknowledgement still queued for an older one void
+  int drops_expected = 0;
 
   always @(posedge clk) begin
     if (rst_n && sym_valid && sym_ready) void'(offers.pop_front());
+    if (rst_n && abort_ack) begin
+      void'(offers.pop_front());
+      acks_queued--;
+    end
+    if (rst_n && abort) begin
+      foreach (announced[index]) begin
+        if (announced[index].has_data && !announced[index].taken
+            && !announced[index].expect_drop) begin
+          announced[index].expect_drop = 1'b1;
+        end
+      end
+      for (int index = offers.size() - 1; index >= 0; index--) begin
+        if (offers[index].ack) begin
+          offers.delete(index);
+          acks_queued--;
+        end
+      end
+      ack_to_offer = 1'b1;
+    end
+    if (rst_n && ref_take) begin
+      int k;
+      k = key(need_frame, need_sym);
+      if (by_key.exists(k)) begin
+        by_key[k].taken = 1'b1;
+        if (by_key[k].expect_drop) begin
+          $error("frame %0d sym %0d transformed after an abort dropped it", need_frame, need_sym);
+          errors++;
+        end
+      end
+    end
   end
 
   // Symbol bank reads and releases, with the released bank scribbled over
@@ -458,6 +522,8 @@ module tb_xform;
   int tokens_seen = 0;
   int converted = 0;
   int aborts_passed = 0;
+  int frame_converted[int];
+  int frame_processed[int];
   int symbols_done = 0;
   int open_groups = 0;
   int group_members = 0;
@@ -568,12 +634,12 @@ module tb_xform;
                    symbol.tag.sym);
             errors++;
           end
-          if (symbol.has_data && !symbol.lost) begin
+          if (symbol.expect_drop) begin
             converted++;
-            if (scenario != "abort" || aborts_passed != 0) begin
-              $error("frame %0d sym %0d became a token", symbol.tag.frame, symbol.tag.sym);
-              errors++;
-            end
+            frame_converted[int'(symbol.tag.frame)]++;
+          end else if (symbol.has_data && !symbol.lost) begin
+            $error("frame %0d sym %0d became a token", symbol.tag.frame, symbol.tag.sym);
+            errors++;
           end
           if (tok_tag.abort) aborts_passed++;
         end
@@ -592,6 +658,11 @@ module tb_xform;
             if (!ct_symbol.has_data || ct_symbol.lost) begin
               $error("IFFT blocks for frame %0d sym %0d, which has no data", ct_symbol.tag.frame,
                      ct_symbol.tag.sym);
+              errors++;
+            end
+            if (ct_symbol.expect_drop) begin
+              $error("IFFT blocks for frame %0d sym %0d, which an abort dropped",
+                     ct_symbol.tag.frame, ct_symbol.tag.sym);
               errors++;
             end
             symbol_starts(ct_symbol.tag);
@@ -615,7 +686,10 @@ module tb_xform;
           ct_ch++;
           if (ct_ch == NUM_CH) begin
             ct_ch = 0;
-            if (ct_symbol != null) symbol_finished(ct_symbol.tag);
+            if (ct_symbol != null) begin
+              symbol_finished(ct_symbol.tag);
+              frame_processed[int'(ct_symbol.tag.frame)]++;
+            end
           end
         end
       end
@@ -675,7 +749,41 @@ module tb_xform;
     global_symbol++;
   endtask
 
-  task automatic run_frame(int frame, int abort_at);
+  // How a frame ends. The abort cases model what the framer offers: an abort
+  // entry for an open frame, entries it finished before the abort, and then
+  // the acknowledgement.
+  typedef enum {
+    END_NORMAL,
+    END_MID_FRAME,
+    END_TOKEN_RUN,
+    END_IDLE,
+    END_FRAME_START
+  } frame_end_e;
+
+  localparam int ABORT_SYM = 20;
+  localparam int TOKEN_RUN = 4;
+  localparam int ABORT_PLAN_LEN = 8;
+
+  // Every abort case is followed by a clean frame
+  frame_end_e abort_plan[ABORT_PLAN_LEN] = '{
+      END_MID_FRAME,
+      END_NORMAL,
+      END_TOKEN_RUN,
+      END_NORMAL,
+      END_IDLE,
+      END_NORMAL,
+      END_FRAME_START,
+      END_NORMAL
+  };
+
+  task automatic pulse_abort();
+    @(negedge clk);
+    abort <= 1'b1;
+    @(negedge clk);
+    abort <= 1'b0;
+  endtask
+
+  task automatic run_frame(int frame, frame_end_e how);
     for (int sym = 0; sym < frame_len; sym++) begin
       bit force_token;
       bit force_lost;
@@ -683,20 +791,31 @@ module tb_xform;
       force_lost  = 1'b0;
       if (scenario == "drop" && sym >= 8 && sym <= 12) force_token = 1'b1;
       if (scenario == "drop" && sym >= 13 && sym <= 16) force_lost = 1'b1;
+      if (how == END_TOKEN_RUN && sym >= ABORT_SYM - TOKEN_RUN) force_token = 1'b1;
       wait_symbol_time();
-      if (sym == abort_at) begin
+      if ((how == END_MID_FRAME || how == END_TOKEN_RUN) && sym == ABORT_SYM) begin
         symbol_c entry;
         // The framer cuts the current symbol short and ends the frame
-        @(negedge clk);
-        abort <= 1'b1;
-        @(negedge clk);
-        abort <= 1'b0;
+        pulse_abort();
         entry = frame_symbol(frame, sym, 1'b1, 1'b1, 1'b0);
         entry.tag.abort = 1'b1;
         announce(entry);
+        acknowledge();
         return;
       end
+      // At a frame boundary the last symbol is still on its way to the
+      // scheduler when the abort arrives
+      if (how == END_FRAME_START && sym == frame_len - 1) pulse_abort();
       announce(frame_symbol(frame, sym, sym == frame_len - 1, force_token, force_lost));
+    end
+    if (how == END_FRAME_START) acknowledge();
+    if (how == END_IDLE) begin
+      // A second abort can void the first acknowledgement if it is still queued
+      repeat ($urandom_range(1, 20)) @(posedge clk);
+      pulse_abort();
+      acknowledge();
+      pulse_abort();
+      acknowledge();
     end
   endtask
 
@@ -714,6 +833,8 @@ module tb_xform;
   // Everything outside the block is reset with it
   task automatic reset_models();
     offers.delete();
+    acks_queued  = 0;
+    ack_to_offer = 1'b0;
     announced.delete();
     credit_due.delete();
     bank_busy[0] = 1'b0;
@@ -741,7 +862,8 @@ module tb_xform;
 
   always @(negedge clk) begin
     int in_flight;
-    in_flight = announced.size() - offers.size() + ((ct_beats != 0 || ct_ch != 0) ? 1 : 0);
+    in_flight = announced.size() - (offers.size() - acks_queued)
+        + ((ct_beats != 0 || ct_ch != 0) ? 1 : 0);
     if (!rst_n || in_flight != 0 || offers.size() != 0) idle_cycles = 0;
     else if (idle_cycles < BUSY_SETTLE) idle_cycles++;
     if (rst_n && in_flight != 0) begin
@@ -798,10 +920,7 @@ module tb_xform;
         period_min = SYMBOL_CLOCKS;
       end
       "abort": begin
-        num_frames = 2;
-        frame_len = 48;
-        period_min = 600;
-        period_max = 1200;
+        frame_len = 32;
         credit_delay_max = 8000;
       end
       "reset": begin
@@ -831,7 +950,7 @@ module tb_xform;
     if (scenario == "reset") begin
       // Reset in the middle of a block, then a clean frame
       fork
-        run_frame(0, -1);
+        run_frame(0, END_NORMAL);
         repeat (9 * SYMBOL_CLOCKS + $urandom_range(0, SYMBOL_CLOCKS)) @(posedge clk);
       join_any
       disable fork;
@@ -846,23 +965,19 @@ module tb_xform;
         $error("engine busy after reset");
         errors++;
       end
-      run_frame(1, -1);
-    end else begin
-      for (int frame = 0; frame < num_frames; frame++) begin
-        int abort_at;
-        abort_at = (scenario == "abort" && frame == 0) ? 30 : -1;
-        run_frame(frame, abort_at);
-        if (scenario == "abort" && frame == 0) begin
-          // An abort with no frame open brings no abort entry and must not
-          // touch the next frame
-          while (offers.size() != 0 || busy) @(posedge clk);
-          repeat ($urandom_range(1, 50)) @(posedge clk);
-          @(negedge clk);
-          abort <= 1'b1;
-          @(negedge clk);
-          abort <= 1'b0;
-        end
+      run_frame(1, END_NORMAL);
+    end else if (scenario == "abort") begin
+      // Each abort case is run with a short symbol period, so that symbols
+      // queue up, and is followed by a clean frame at a slow period
+      for (int frame = 0; frame < ABORT_PLAN_LEN; frame++) begin
+        bit aborted;
+        aborted = (abort_plan[frame] != END_NORMAL);
+        period_min = aborted ? 600 : 2200;
+        period_max = aborted ? 1200 : 3600;
+        run_frame(frame, abort_plan[frame]);
       end
+    end else begin
+      for (int frame = 0; frame < num_frames; frame++) run_frame(frame, END_NORMAL);
     end
     drain();
     measuring = 1'b0;
@@ -906,10 +1021,26 @@ module tb_xform;
       errors++;
     end
     if (scenario == "abort") begin
-      $display("abort: %0d queued data symbols became tokens", converted);
-      if (converted == 0 || aborts_passed != 1) begin
-        $error("abort did not turn queued symbols into tokens (%0d) or pass its entry (%0d)",
-               converted, aborts_passed);
+      for (int frame = 0; frame < ABORT_PLAN_LEN; frame++) begin
+        int dropped;
+        int processed;
+        dropped   = frame_converted.exists(frame) ? frame_converted[frame] : 0;
+        processed = frame_processed.exists(frame) ? frame_processed[frame] : 0;
+        $display("abort: frame %0d (%s) %0d symbols processed, %0d dropped by the abort", frame,
+                 abort_plan[frame].name(), processed, dropped);
+        if (abort_plan[frame] == END_NORMAL && (processed != frame_len || dropped != 0)) begin
+          $error("frame %0d after an abort: %0d of %0d symbols processed", frame, processed,
+                 frame_len);
+          errors++;
+        end
+        if ((abort_plan[frame] == END_IDLE || abort_plan[frame] == END_FRAME_START)
+            && dropped == 0) begin
+          $error("frame %0d: no waiting symbol for the abort to drop", frame);
+          errors++;
+        end
+      end
+      if (aborts_passed != 2) begin
+        $error("%0d abort entries passed, expected 2", aborts_passed);
         errors++;
       end
     end
