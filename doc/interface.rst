@@ -643,8 +643,13 @@ Simultaneous requests
    * - counter read in the cycle it increments
      - the read returns the value before the increment
    * - ``ABORT`` in the cycle a frame would start
-     - the frame does not start and takes no context or sequence number, and
-       the frame before it completes normally
+     - the frame does not start and takes no context or sequence number. The
+       frame before it is treated as in the idle case below: it is not flagged
+       ``ABORTED`` and gets its map and list, and its symbols that still wait
+       for their transforms (at least its last) are dropped and counted in its
+       header
+   * - a second ``ABORT`` before the first has taken effect
+     - both act as one abort
    * - ``ABORT`` while the framer is idle
      - ``ENABLE`` is cleared. Symbols of the last frame that still wait for
        their transforms are dropped and counted in that frame's header, which
