@@ -159,9 +159,11 @@ localparam logic [31:0] CFAR_CFG_RESET_WORD = 32'h0844_20C0;
 // A legal CFAR_CFG word with random fields and random reserved bits
 function automatic logic [31:0] random_cfar_cfg();
   int train_d = $urandom_range(8, 1);
-  logic [31:0] w;
-  w = cfar_cfg_word($urandom_range(1), $urandom_range(2 * train_d, 1), $urandom_range(2),
-                    $urandom_range(4, 1), $urandom_range(4), train_d);
+  int k = $urandom_range(2 * train_d, 1);
+  int guard_r = $urandom_range(2);
+  int train_r = $urandom_range(4, 1);
+  int guard_d = $urandom_range(4);
+  logic [31:0] w = cfar_cfg_word($urandom_range(1), k, guard_r, train_r, guard_d, train_d);
   return w | ($urandom & ~CFAR_CFG_FIELDS);
 endfunction
 
