@@ -380,6 +380,12 @@ software, and a code whose register is 0 masks its subcarriers.
 Refused writes
 ~~~~~~~~~~~~~~
 
+A write is judged in its setup cycle, where ``PWDATA`` is already valid, so
+``PREADY`` and ``PSLVERR`` come from flops. Run settings and table banks are
+judged by their state in the setup cycle, and base registers by the contexts
+as they stand in the access cycle (a context taken at the end of the setup
+cycle refuses the write).
+
 Each case below gets ``PSLVERR`` and leaves every register and table as it was:
 
 * a partial write (``PSTRB`` not all ones), an unmapped address, a write to a
