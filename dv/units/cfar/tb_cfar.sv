@@ -327,6 +327,14 @@ module tb_cfar;
         cell_pos = 0;
         cell_total = current.headers_only ? 0 : RANGE_BINS * current.m;
         record_cycle = cycles;
+        if (gate_force_pct > 0 || test_en_pct > 0)
+          $display(
+              "%0d: frame %0d taken, clock gate forced %0d, test enable %0d",
+              cycles,
+              current.number,
+              current.gate_force,
+              current.test_en
+          );
         frames_taken++;
       end
       if (cell_valid && cell_ready) begin
@@ -337,6 +345,14 @@ module tb_cfar;
       if (cell_valid && !cell_ready) begin
         cell_stall_cycles++;
         if (cell_pos == 0) first_cell_stalls++;
+        if (feed == FEED_FULL_RATE && cell_stall_cycles <= 8)
+          $display(
+              "%0d: cell ready low at row %0d Doppler %0d of frame %0d",
+              cycles,
+              cell_pos / current.m,
+              cell_pos % current.m,
+              current.number
+          );
       end
 
       // Next record once the cells of the last one have all gone
@@ -722,6 +738,7 @@ module tb_cfar;
         "%0d: frame %0d context %0d M %0d mode %0d: %0d detections, cap %0d, %0d bursts, %0d failed",
         cycles, f.number, f.ctx, f.m, f.cfg.os_mode, f.found(), f.cfg.det_cap,
         last - frame_first + 1, failed);
+
     err_pulses = 0;
     overflow_pulses = 0;
     frame_first = seen.size();
@@ -1082,6 +1099,8 @@ module tb_cfar;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+    void'($value$plusargs("gate_force_pct=%d", gate_force_pct));
+    void'($value$plusargs("test_en_pct=%d", test_en_pct));
     dump_list_fd = $fopen($sformatf("%s/%s.list", outdir, dump_name), "w");
     if (dump_list_fd == 0) $fatal(1, "cannot write the dump list in %s", outdir);
     scramble_idle_contexts();
@@ -1127,6 +1146,7 @@ module tb_cfar;
     repeat (20) @(posedge clk);
     $fclose(dump_list_fd);
 
+    if (measure_tail) $display("MEASURE cfar_tail_cycles %0d", tail_cycles);
     if (busy) fail("busy after the last frame");
     if (gate_req) fail("clock requested after the last frame");
     if (outstanding) fail("bursts outstanding after the last frame");
@@ -1141,7 +1161,6 @@ module tb_cfar;
              frames_done, seen.size(), cells_taken, cell_stall_cycles);
     $display("detector clock enabled in %0d of %0d cycles, busy in %0d", gate_cycles, cycles,
              busy_cycles);
-    if (measure_tail) $display("MEASURE cfar_tail_cycles %0d", tail_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "tb_cfar: %0d errors", errors);
     $finish;
