@@ -345,7 +345,7 @@ module tb_cfar;
       if (cell_valid && !cell_ready) begin
         cell_stall_cycles++;
         if (cell_pos == 0) first_cell_stalls++;
-        if (feed == FEED_FULL_RATE && cell_stall_cycles <= 8)
+        if (feed != FEED_RANDOM && cell_stall_cycles <= 8)
           $display(
               "%0d: cell ready low at row %0d Doppler %0d of frame %0d",
               cycles,
