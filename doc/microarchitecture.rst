@@ -68,6 +68,18 @@ frame for every later unit. Entries are offered in symbol order, and the
 framer keeps what it cannot offer yet, so nothing is lost while
 ``i_sym_ready`` is low.
 
+Every abort is answered by the framer with ``o_abort_ack``, whatever state it
+is in. The pulse is given in a cycle where ``i_sym_ready`` is high and no
+entry is offered, and only after every entry announced before the abort has
+been taken, the abort entry of an open frame included. From the abort until
+the acknowledgement the scheduler turns every symbol it takes into a token and
+releases its bank, and it finishes a symbol whose FFT has already started.
+The acknowledgement travels the framer's event delay line beside the abort's
+own event and then counts down the records stored ahead of it, so nothing
+queued behind it can pass it. An abort that arrives before the previous one
+is acknowledged moves the acknowledgement behind everything queued by then,
+and one acknowledgement covers both.
+
 The engine reads a bank through ``i_sb_rd_*``: for read beat ``t`` of channel
 ``c`` the four lanes return samples ``t``, ``t+256``, ``t+512`` and ``t+768``
 of the symbol, ``SB_RD_LAT`` cycles after the request. ``i_bank_release``
@@ -154,6 +166,41 @@ detector) before the frame's cells, and emits the cells of each range bin in
 natural Doppler order. Cells and records go to every writer at once and move
 when all of them are ready.
 
+Detector
+--------
+
+``lh_cfar`` takes one frame at a time. A frame record starts the list writer
+(``lh_cfar_list``, on the free clock) and, unless the frame has headers only,
+the decision pipeline (``lh_cfar_core``, on the detector's gated clock). The
+core keeps the binary32 cells of the last rows in fourteen 512 x 32
+single-port row RAMs. One RAM takes the incoming row while the others are
+read in parallel at one Doppler address per clock, so a row ``n`` is decided
+in one pass of ``M + 25`` clocks once row ``n + 6`` is in, and the last six
+rows after the frame's last cell.
+
+A pass streams the row under test from 12 cells before Doppler 0 (wrapping to
+``M - 12``) to 12 cells after ``M - 1`` into a 25-cell window, together with
+the same Doppler column of the rows around it. ``lh_cfar_fix`` turns each cell
+into its integer form on the way in. The range sum is an adder tree over the
+selected training rows, with a side outside the map replaced by the other
+side. The Doppler statistic is either an adder tree over the training taps or
+the ``K``-th smallest tap, which ``lh_cfar_rank`` finds with a two-stage rank
+count: every tap counts the taps below it (equal taps with a lower index
+count as below), and the tap whose rank is ``K - 1`` is selected.
+``lh_cfar_thresh`` makes the exact ``256 x X > ALPHA x S`` comparisons in
+four stages, and the peak test compares the cell with its eight neighbours
+from the window and the adjacent rows.
+
+Detections leave the core in raster order through a short FIFO. The list
+writer counts them, writes the first ``DET_CAP`` as entries in bursts that end
+on a 256-byte line (so none crosses 4 KB), flushes a short burst when the
+frame's detections end or the cap is reached, and converts the two sums to
+binary32 with the Doppler engine's float converter. Every handshake with the
+core is qualified by the core's clock enable, so a transfer is seen by both
+sides or by neither. The core raises ``o_pending`` while it has work that
+needs clock edges without new input, and the unit's gate request is that, or
+a cell, a start or a detection to take, decided a cycle ahead.
+
 Master port clients
 -------------------
 
@@ -170,11 +217,15 @@ crosses a 4 KB boundary.
 Clock gates
 -----------
 
-The shared engine and the Doppler engine contain their own ``lh_clock_gate``.
-Each raises ``o_gate_req`` in the cycles in which its gated logic must see a
-clock edge at the end of the cycle, and control returns ``i_gate_en``, which is
-the request or the debug override. Logic on the gated clock is reset while the
-gate is forced open by reset.
+The shared engine, the Doppler engine and the detector contain their own
+``lh_clock_gate``. Each raises ``o_gate_req`` in the cycles in which its gated
+logic must see a clock edge at the end of the cycle, and control returns
+``i_gate_en``, which is the request or the debug override. Every request comes
+straight from a flop, decided a cycle ahead, so the path to the ICG enable
+pin is one flop and the OR in control. The Doppler engine needs its
+accumulator's stall of the next cycle for this, which the accumulator
+provides as ``o_stall_next``. Logic on the gated clock is reset while the gate
+is forced open by reset.
 
 Number formats
 --------------
