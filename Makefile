@@ -19,6 +19,14 @@ SLANG_cfar0 := -G CFAR_EN=0 -G MAP_EXPORT_EN=1
 BUILD_nomap := -GCFAR_EN=1 -GMAP_EXPORT_EN=0
 SLANG_nomap := -G CFAR_EN=1 -G MAP_EXPORT_EN=0
 
+# Compiler cache for the C++ that Verilator emits. The three builds of the
+# top-level testbench and the mutation copies share most of it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
   --x-initial unique --x-assign unique -Irtl -Idv/models
 VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt

@@ -30,8 +30,9 @@ module lh_doppler_float
   localparam int SUB_SHIFT = BIAS + MANT_W - 2;
   localparam int AMOUNT_W = 7;
   localparam int E_W = EXP2_W + 2;
-  // A right shift of VALUE_W or more leaves only round and sticky bits
-  localparam int SHIFT_MAX = VALUE_W;
+  // A right shift past VALUE_W leaves only sticky bits, so any larger shift
+  // is cut to VALUE_W + 1
+  localparam int SHIFT_MAX = VALUE_W + 1;
 
   logic [4:0] valid_r;
 
@@ -168,8 +169,8 @@ module lh_doppler_float
 
   assign o_valid = valid_r[4];
 
-  if (VALUE_W >= 2 ** AMOUNT_W) begin : g_width_check
-    $error("lh_doppler_float: VALUE_W must be below %0d", 2 ** AMOUNT_W);
+  if (SHIFT_MAX >= 2 ** AMOUNT_W) begin : g_width_check
+    $error("lh_doppler_float: VALUE_W must be below %0d", 2 ** AMOUNT_W - 1);
   end
 
 endmodule
