@@ -2,10 +2,10 @@
 //
 // The unit takes one frame at a time. A frame record starts the list writer on
 // the free clock and, unless the frame has headers only, the decision core on
-// the gated clock. Every handshake with the core is qualified by the gate
-// enable, so a transfer is seen by both sides or by neither. The gate is
-// requested a cycle ahead, while the core has a start, a cell, a detection or
-// its done to take, or reports pending work.
+// the gated clock. Cells wait in a short FIFO on the free clock, so the port
+// keeps taking one per clock while the gate opens. The gate is requested a
+// cycle ahead, while the core has a start, a cell or its done to take, or
+// reports pending work.
 module lh_cfar
   import lh_pkg::*;
 (
@@ -49,7 +49,12 @@ module lh_cfar
     output logic             o_busy
 );
 
+  localparam int CELL_FIFO_DEPTH = 2;
+  localparam int CELL_FIFO_W = CELL_W + $bits(lh_cell_tag_t);
+  localparam int CELL_COUNT_W = $clog2(CELL_FIFO_DEPTH + 1);
+
   logic gclk;
+  logic core_clocked;
 
   // Frame record
   logic list_frame_ready;
@@ -66,6 +71,16 @@ module lh_cfar
   logic core_done_seen;
   logic gate_req_r;
   logic gate_req_nxt;
+
+  // Cell FIFO
+  logic cell_push;
+  logic cell_pop;
+  logic cells_next;
+  logic cell_fifo_empty;
+  logic cell_fifo_full;
+  logic [CELL_COUNT_W-1:0] cell_count;
+  logic [CELL_W-1:0] core_cell_data;
+  lh_cell_tag_t core_cell_tag;
 
   // Core ports
   logic core_cell_valid;
@@ -99,9 +114,14 @@ module lh_cfar
     end
   end
 
-  // Core start and done, each in a cycle the core is clocked
-  assign core_start = start_pending_r && i_gate_en;
-  assign core_done_seen = core_active_r && core_done && i_gate_en;
+  // The test enable opens the gate without i_gate_en, so every transfer with
+  // the core is qualified by both. A transfer is then seen by both sides or by
+  // neither.
+  assign core_clocked = i_gate_en || i_test_en;
+
+  // Core start and done
+  assign core_start = start_pending_r && core_clocked;
+  assign core_done_seen = core_active_r && core_done && core_clocked;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,19 +136,41 @@ module lh_cfar
     end
   end
 
-  // Cells and detections move only in enabled cycles
-  assign core_cell_valid = i_cell_valid && core_active_r;
-  assign o_cell_ready = core_cell_ready && core_active_r && i_gate_en && i_rst_n;
-  assign core_det_ready = list_det_ready && i_gate_en;
+  // Cells of the current frame, into the FIFO from the record on
+  assign o_cell_ready = !cell_fifo_full && (start_pending_r || core_active_r) && i_rst_n;
+  assign cell_push = i_cell_valid && o_cell_ready;
+
+  lh_fifo #(
+      .WIDTH(CELL_FIFO_W),
+      .DEPTH(CELL_FIFO_DEPTH)
+  ) u_cells (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (cell_push),
+      .i_wdata({i_cell_tag, i_cell_data}),
+      .i_pop  (cell_pop),
+      .o_rdata({core_cell_tag, core_cell_data}),
+      .o_empty(cell_fifo_empty),
+      .o_full (cell_fifo_full),
+      .o_count(cell_count)
+  );
+
+  // Cells and detections move only in clocked cycles
+  assign core_cell_valid = !cell_fifo_empty && core_active_r;
+  assign cell_pop = core_cell_valid && core_cell_ready && core_clocked;
+  assign core_det_ready = list_det_ready && core_clocked;
+
+  assign cells_next = cell_push || (cell_count > CELL_COUNT_W'(1)) ||
+      (cell_count == CELL_COUNT_W'(1) && !cell_pop);
 
   // Gate request, decided a cycle ahead
   always_comb begin
     gate_req_nxt = 1'b0;
     if (frame_take && !i_frame.headers_only) gate_req_nxt = 1'b1;
     if (start_pending_r && !core_start) gate_req_nxt = 1'b1;
+    if ((core_start || core_active_r) && cells_next) gate_req_nxt = 1'b1;
     if (core_active_r) begin
-      if (core_pending || core_done || i_cell_valid) gate_req_nxt = 1'b1;
-      if (core_det_valid && list_det_ready) gate_req_nxt = 1'b1;
+      if (core_pending || core_done) gate_req_nxt = 1'b1;
       if (core_done_seen) gate_req_nxt = 1'b0;
     end
   end
@@ -149,8 +191,8 @@ module lh_cfar
       .i_cfg       (cfg_r),
       .i_cell_valid(core_cell_valid),
       .o_cell_ready(core_cell_ready),
-      .i_cell_data (i_cell_data),
-      .i_cell_tag  (i_cell_tag),
+      .i_cell_data (core_cell_data),
+      .i_cell_tag  (core_cell_tag),
       .o_det_valid (core_det_valid),
       .i_det_ready (core_det_ready),
       .o_det       (core_det),
@@ -164,7 +206,7 @@ module lh_cfar
       .i_frame_valid (i_frame_valid),
       .o_frame_ready (list_frame_ready),
       .i_frame       (i_frame),
-      .i_det_valid   (core_det_valid && core_active_r && i_gate_en),
+      .i_det_valid   (core_det_valid && core_active_r && core_clocked),
       .o_det_ready   (list_det_ready),
       .i_det         (core_det),
       .i_det_done    (core_done_seen),
@@ -192,25 +234,27 @@ module lh_cfar
   assign o_busy = list_busy || start_pending_r || core_active_r;
 
 `ifndef SYNTHESIS
-  // Core handshakes only in enabled cycles
-  a_start_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) core_start |-> i_gate_en);
+  // Core handshakes only in clocked cycles
+  a_start_clocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) core_start |-> core_clocked);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) core_start |-> !core_active_r);
-  a_cell_enabled :
+  a_det_clocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cell_valid && o_cell_ready |-> i_gate_en && core_active_r);
-  a_det_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    core_det_valid && core_det_ready |-> i_gate_en);
+    core_det_valid && core_det_ready |-> core_clocked);
 
   // Cells belong to the frame being decided
   a_cell_ctx :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cell_valid && o_cell_ready |-> i_cell_tag.ctx == ctx_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cell_push |-> i_cell_tag.ctx == ctx_r);
   a_cell_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cell_valid |-> start_pending_r || core_active_r);
+  a_cells_held_in_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !cell_fifo_empty |-> start_pending_r || core_active_r);
+  a_gate_for_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !cell_fifo_empty && core_active_r |-> o_gate_req);
 
   // One frame at a time, and the core finishes before its list does
   a_frame_idle :

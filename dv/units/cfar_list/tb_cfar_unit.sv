@@ -41,7 +41,8 @@ module tb_cfar_unit;
   int cell_valid_pct;
   int pause_pct;
   int force_pct;
-  bit test_en;
+  int test_en_pct;
+  logic test_en;
 
   // Design
   logic frame_valid;
@@ -146,10 +147,15 @@ module tb_cfar_unit;
       .o_busy        (busy)
   );
 
-  // Control ORs its debug force and the test enable into the gate enable
-  assign gate_en = gate_req || gate_force || test_en;
+  // Control returns the request or its debug force. The test enable goes to
+  // the unit alone and opens the gate behind it, and it changes at random
+  // points of the traffic.
+  assign gate_en = gate_req || gate_force;
 
-  always @(posedge clk) gate_force <= ($urandom_range(99, 0) < force_pct);
+  always @(posedge clk) begin
+    gate_force <= ($urandom_range(99, 0) < force_pct);
+    if ($urandom_range(999, 0) < 4) test_en <= ($urandom_range(99, 0) < test_en_pct);
+  end
 
   for (genvar client = 0; client < NUM_WR_CLIENTS; client++) begin : g_quiet
     if (client != WR_CLIENT_LIST) begin : g_other
@@ -357,7 +363,7 @@ module tb_cfar_unit;
   always @(posedge clk) begin
     if (rst_n) begin
       cycles++;
-      if (gate_en) gate_cycles++;
+      if (gate_en || test_en) gate_cycles++;
       if (gate_req && !busy) idle_gate_cycles++;
       if (overflow) overflow_pulses++;
       if (axi_err) fail("error pulse without an error response");
@@ -480,6 +486,7 @@ module tb_cfar_unit;
     cell_valid_pct = 100;
     pause_pct = 5;
     force_pct = 0;
+    test_en_pct = 0;
     test_en = 1'b0;
     frames_done = 0;
     ctx_cfg = '0;
@@ -497,8 +504,9 @@ module tb_cfar_unit;
         cell_valid_pct = 80;
       end
       "test_en": begin
-        num_frames = 3;
-        test_en = 1'b1;
+        num_frames  = 4;
+        test_en_pct = 50;
+        force_pct   = 20;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
@@ -513,11 +521,12 @@ module tb_cfar_unit;
     if (gate_req) fail("gate requested after the last frame");
     if (idle_gate_cycles > 0)
       fail($sformatf("gate requested in %0d idle cycles", idle_gate_cycles));
-    if (!test_en && force_pct == 0 && pauses_gated != pauses_seen)
+    if (test_en_pct == 0 && force_pct == 0 && pauses_gated != pauses_seen)
       fail($sformatf(
            "gate open at the end of %0d of %0d row pauses", pauses_seen - pauses_gated, pauses_seen
            ));
-    if (!test_en && force_pct == 0 && gate_cycles >= cycles) fail("gate enabled in every cycle");
+    if (test_en_pct == 0 && force_pct == 0 && gate_cycles >= cycles)
+      fail("gate enabled in every cycle");
     $display("%0d frames in %0d cycles, gate enabled in %0d, %0d row pauses", frames_done, cycles,
              gate_cycles, pauses_seen);
     if (errors == 0) $display("TEST PASSED");
