@@ -63,10 +63,11 @@ module lh_cfar_list
   localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
   localparam int PENDING_W = 5;
 
-  // The float converter clamps its right shift at 63 bits, which is only
-  // exact for values below 2^62. Sums are 67 bits, so for the lowest scales
-  // (where every result is subnormal and the true shift passes 63) we shift
-  // them right by 5 first and fold the dropped bits into bit 0 as a sticky bit.
+  // The float converter clamps its right shift at the value width and then
+  // reads the top value bit as the round bit, which is wrong for a 67-bit sum
+  // whose true shift is longer. For the lowest scales (every result subnormal)
+  // we shift sums right by 5 first and fold the dropped bits into bit 0 as a
+  // sticky bit, so the converter only sees values below 2^62.
   localparam int FLOAT_EXACT_W = 62;
   localparam int PRESHIFT = CFAR_SUM_W - FLOAT_EXACT_W;
   localparam int SCALE_CLAMP_MIN = -212;
