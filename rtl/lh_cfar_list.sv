@@ -63,14 +63,6 @@ module lh_cfar_list
   localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
   localparam int PENDING_W = 5;
 
-  // The float converter clamps its right shift at the value width and then
-  // reads the top value bit as the round bit, which is wrong for a 67-bit sum
-  // whose true shift is longer. For the lowest scales (every result subnormal)
-  // we shift sums right by 5 first and fold the dropped bits into bit 0 as a
-  // sticky bit, so the converter only sees values below 2^62.
-  localparam int FLOAT_EXACT_W = 62;
-  localparam int PRESHIFT = CFAR_SUM_W - FLOAT_EXACT_W;
-  localparam int SCALE_CLAMP_MIN = -212;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -94,7 +86,6 @@ module lh_cfar_list
   logic [ADDR_W-1:0] region_base_r;
   logic signed [FLOAT_SCALE_W-1:0] frame_scale;
   logic signed [FLOAT_SCALE_W-1:0] scale_r;
-  logic preshift_r;
   logic frame_err_r;
   logic axi_err_r;
 
@@ -110,8 +101,6 @@ module lh_cfar_list
 
   // Conversion
   logic convert;
-  logic [CFAR_SUM_W-1:0] range_value;
-  logic [CFAR_SUM_W-1:0] doppler_value;
   logic [FLIGHT_W-1:0] in_flight_r;
   logic range_out_valid;
   logic doppler_out_valid;
@@ -210,9 +199,7 @@ module lh_cfar_list
 
   always_ff @(posedge i_clk) begin
     if (frame_take) begin
-      preshift_r <= (frame_scale < FLOAT_SCALE_W'(SCALE_CLAMP_MIN));
-      scale_r    <= (frame_scale < FLOAT_SCALE_W'(SCALE_CLAMP_MIN)) ?
-          frame_scale + FLOAT_SCALE_W'(PRESHIFT) : frame_scale;
+      scale_r <= frame_scale;
     end
   end
 
@@ -255,16 +242,6 @@ module lh_cfar_list
   assign o_overflow_ctx = ctx_r;
 
   // Sums to binary32
-  function automatic logic [CFAR_SUM_W-1:0] sticky_shift(logic [CFAR_SUM_W-1:0] value);
-    logic [CFAR_SUM_W-1:0] shifted;
-    shifted = value >> PRESHIFT;
-    shifted[0] = shifted[0] || (value[PRESHIFT-1:0] != '0);
-    return shifted;
-  endfunction
-
-  assign range_value   = preshift_r ? sticky_shift(i_det.range_sum) : i_det.range_sum;
-  assign doppler_value = preshift_r ? sticky_shift(i_det.doppler_stat) : i_det.doppler_stat;
-
   lh_doppler_float #(
       .VALUE_W(CFAR_SUM_W),
       .EXP2_W (FLOAT_SCALE_W),
@@ -273,7 +250,7 @@ module lh_cfar_list
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(convert),
-      .i_value(range_value),
+      .i_value(i_det.range_sum),
       .i_scale(scale_r),
       .i_tag  ({i_det.row, i_det.doppler}),
       .o_valid(range_out_valid),
@@ -289,7 +266,7 @@ module lh_cfar_list
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(convert),
-      .i_value(doppler_value),
+      .i_value(i_det.doppler_stat),
       .i_scale(scale_r),
       .i_tag  (i_det.power),
       .o_valid(doppler_out_valid),
