@@ -101,7 +101,9 @@ def main():
     drawn = shuf(control, count // 2, seed) + shuf(data, count - count // 2, seed)
     if not TABLE.exists():
         TABLE.write_text("id\tkind\tfile\tline\told\tnew\ttest\n")
-    next_id = len(TABLE.read_text().splitlines())
+    # Rows whose line is gone leave the table, so ids continue from the highest
+    ids = [int(line.split("\t")[0][1:]) for line in TABLE.read_text().splitlines()[1:]]
+    next_id = max(ids, default=0) + 1
     with TABLE.open("a") as table:
         for row in drawn:
             table.write(f"M{next_id:03d}\t" + "\t".join(row) + "\n")
