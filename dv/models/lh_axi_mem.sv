@@ -9,6 +9,9 @@
 //   add_error_range(lo, hi, resp, on_write, on_read)
 //                                  bytes [lo, hi) answer resp (SLVERR or DECERR)
 //   clear_error_ranges()
+//   add_hold_range(lo, hi)         write responses of bursts that start in [lo, hi)
+//                                  wait, and later ones of their ID with them
+//   clear_hold_ranges()            releases them
 //   peek(addr) / poke(addr, data)  16-byte word holding byte addr
 //   written(addr)                  1 if the word was ever written
 //   num_bursts(), burst_write(i), burst_id(i), burst_addr(i), burst_len(i),
@@ -100,6 +103,7 @@ module lh_axi_mem #(
     logic [1:0]  resp;
     logic [63:0] due;
     logic [31:0] record;
+    logic [39:0] addr;
   } bresp_t;
 
   typedef struct packed {
@@ -154,6 +158,7 @@ module lh_axi_mem #(
   record_t log_entries[$];
   int unsigned log_base;
   err_range_t err_ranges[$];
+  err_range_t hold_ranges[$];
   longint unsigned cycles;
   int wr_outstanding;
   int rd_outstanding;
@@ -216,6 +221,18 @@ module lh_axi_mem #(
 
   function automatic void clear_error_ranges();
     err_ranges.delete();
+  endfunction
+
+  function automatic void add_hold_range(longint unsigned lo, longint unsigned hi);
+    err_range_t range;
+    range = '0;
+    range.lo = 40'(lo);
+    range.hi = 40'(hi);
+    hold_ranges.push_back(range);
+  endfunction
+
+  function automatic void clear_hold_ranges();
+    hold_ranges.delete();
   endfunction
 
   // Backdoor
@@ -328,6 +345,12 @@ module lh_axi_mem #(
     return RESP_OKAY;
   endfunction
 
+  function automatic bit held(logic [39:0] addr);
+    foreach (hold_ranges[index])
+    if (addr >= hold_ranges[index].lo && addr < hold_ranges[index].hi) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic logic [31:0] add_record(bit write, logic [1:0] id, logic [39:0] addr,
                                              logic [7:0] len);
     record_t entry;
@@ -388,6 +411,7 @@ module lh_axi_mem #(
       b.resp = resp;
       b.due = due_cycle();
       b.record = aw.record;
+      b.addr = aw.addr;
       b_queue.push_back(b);
     end
   endfunction
@@ -397,7 +421,9 @@ module lh_axi_mem #(
     int candidates[$];
     bit [3:0] seen = '0;
     foreach (b_queue[index]) begin
-      if (!seen[b_queue[index].id] && b_queue[index].due <= 64'(cycles))
+      if (!seen[b_queue[index].id] && b_queue[index].due <= 64'(cycles) && !held(
+              b_queue[index].addr
+          ))
         candidates.push_back(index);
       seen[b_queue[index].id] = 1'b1;
       if (!reorder) break;

@@ -17,6 +17,15 @@ module lh_mapper
   int stall_percent = 0;
   bit paced = 1'b1;
 
+  // Stall cycles allowed within one packet, or -1 for no limit
+  int stall_cap = -1;
+
+  // Symbols from hold_from on wait while hold is set, and stop ends a frame
+  // after the packet in flight
+  int hold_from = -1;
+  bit hold = 1'b0;
+  bit stop = 1'b0;
+
   // Symbol s starts late_cycles after its last useful sample reached the
   // receive ports, and a negative value runs ahead of the air
   longint late_cycles = -2740;
@@ -83,16 +92,25 @@ module lh_mapper
   } beat_t;
 
   beat_t queue[$];
+  int packet_stalls = 0;
+
+  // One random draw per offered cycle, as without a cap
+  function automatic bit stalled();
+    bit stall;
+    stall = $urandom_range(99) < stall_percent;
+    if (stall && stall_cap >= 0 && packet_stalls >= stall_cap) stall = 1'b0;
+    if (stall) packet_stalls++;
+    return stall;
+  endfunction
 
   always @(posedge i_clk) begin
     if (fire) begin
+      if (o_tlast) packet_stalls = 0;
       void'(queue.pop_front());
       beats_sent++;
     end
     if (o_tvalid && !fire) o_tvalid <= 1'b1;
-    else if (queue.size() > 0 && queue[0].release_cycle <= cycle && $urandom_range(
-            99
-        ) >= stall_percent) begin
+    else if (queue.size() > 0 && queue[0].release_cycle <= cycle && !stalled()) begin
       o_tvalid <= 1'b1;
       o_tdata  <= queue[0].data;
       o_tlast  <= queue[0].last;
@@ -108,6 +126,8 @@ module lh_mapper
 
     busy = 1'b1;
     for (int symbol = first; symbol < first + count; symbol++) begin
+      while (hold && hold_from >= 0 && symbol >= hold_from && !stop) @(posedge i_clk);
+      if (stop) break;
       while (paced && marker_cycle < 0) @(posedge i_clk);
       target = paced ? marker_cycle + scene.air_end_cycle(symbol) + late_cycles : 0;
 

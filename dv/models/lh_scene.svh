@@ -39,10 +39,30 @@ class lh_scene;
   int reserved_bins[$];
   int blank_symbols[$];
 
+  // Symbols whose subcarriers all carry one scale code (levels of 16-QAM for a
+  // code without a constellation), and symbols with power only in bins
+  // [narrow_lo, narrow_hi). A narrow symbol with a forced code carries that
+  // code outside the band instead of nothing.
+  int forced_codes[int];
+  int narrow_symbols[$];
+  int narrow_lo = 0;
+  int narrow_hi = 0;
+
   int unsigned seed;
 
+  // Second scenes: +scene_variant=N reseeds every scene and moves the standard targets
+  static int variant = -1;
+
+  static function int scene_variant();
+    if (variant < 0) begin
+      variant = 0;
+      void'($value$plusargs("scene_variant=%d", variant));
+    end
+    return variant;
+  endfunction
+
   function new(int unsigned seed = 1);
-    this.seed = seed;
+    this.seed = seed + 32'(1000 * scene_variant());
     cp_table.delete();
     for (int i = 0; i < CP_DEFAULT_COUNT; i++) cp_table.push_back(i == 0 ? 136 : 72);
   endfunction
@@ -89,6 +109,12 @@ class lh_scene;
 
   // The three targets of the reference thesis, Table 3.2
   function void add_standard_targets();
+    if (scene_variant() != 0) begin
+      add_reflector(8.4, 9.4, 10.0, 1'b1, 1'b1);
+      add_reflector(13.5, -14.0, 10.0, 1'b1, 1'b1);
+      add_reflector(24.3, 0.0, 10.0, 1'b1, 1'b1);
+      return;
+    end
     add_reflector(6.0, -10.0, 10.0, 1'b1, 1'b1);
     add_reflector(10.0, 3.0, 10.0, 1'b1, 1'b1);
     add_reflector(21.0, 0.0, 10.0, 1'b1, 1'b1);
@@ -212,12 +238,16 @@ class lh_scene;
   function lh_ref_sc_t reference(int symbol, int bin);
     lh_ref_sc_t sc;
     int code;
+    int level_code;
     int side;
     int slot_symbol;
+    bit in_band;
 
     sc = '0;
     if (symbol inside {blank_symbols}) return sc;
     if (!active(bin)) return sc;
+    in_band = bin >= narrow_lo && bin < narrow_hi;
+    if (symbol inside {narrow_symbols} && !in_band && !forced_codes.exists(symbol)) return sc;
 
     slot_symbol = symbol % SLOT_SYMBOLS;
     if (dmrs_en && (slot_symbol == 2 || slot_symbol == 11) && bin % 2 == 0) code = 1;
@@ -226,8 +256,14 @@ class lh_scene;
       code = 1 + int'(hash(
           3, symbol / SLOT_SYMBOLS, (signed_bin(bin) + FFT_N) / RB_SUBCARRIERS
       ) % 64'd5);
+    level_code = code;
 
-    side = 1 << code;
+    if (forced_codes.exists(symbol) && !(symbol inside {narrow_symbols} && in_band)) begin
+      code = forced_codes[symbol];
+      level_code = code >= 1 && code <= 5 ? code : 2;
+    end
+
+    side = 1 << level_code;
     sc.code = SCALE_CODE_W'(code);
     sc.i = LEVEL_W'(2 * int'(hash(4, symbol, 2 * bin) % 64'(side)) - side + 1);
     sc.q = LEVEL_W'(2 * int'(hash(4, symbol, 2 * bin + 1) % 64'(side)) - side + 1);
