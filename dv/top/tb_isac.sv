@@ -358,6 +358,7 @@ module tb_isac;
     longint header_cycle = -1;
     int check_targets[$] = '{0, 1, 2};
     real unfiltered[int];
+    bit latency_target = 1'b1;
   endclass
 
   // One write burst as seen on the port, with its data
@@ -388,6 +389,7 @@ module tb_isac;
   bit model_win_en = 1'b0;
   int unsigned model_coef[FFT_N];
   int unsigned model_window[M_MAX];
+  int unsigned model_scale[int];
   int model_targets[$] = '{0, 1, 2};
   int model_drops[$];
   int model_bad_levels[$];
@@ -707,6 +709,7 @@ module tb_isac;
     f.tlm.win_en = model_win_en;
     f.tlm.coef = model_coef;
     f.tlm.window = model_window;
+    foreach (model_scale[code]) f.tlm.scale[code] = model_scale[code];
     f.tlm.start_frame(num_symbols);
 
     prefix = $sformatf("%s/%s_f%0d", outdir, test_name, seq);
@@ -979,7 +982,7 @@ module tb_isac;
         $display("MEASURE latency_frame%0d_clocks %0d %0d", seq, latency, LATENCY_TARGET);
         $display("MEASURE latency_frame%0d_ms %.3f %.3f", seq, real'(latency) / CLOCK_HZ * 1.0e3,
                  real'(LATENCY_TARGET) / CLOCK_HZ * 1.0e3);
-        if (longint'(latency) > LATENCY_TARGET)
+        if (f.latency_target && longint'(latency) > LATENCY_TARGET)
           fail($sformatf("frame %0d: latency %0d clocks over the target", seq, latency));
         if (f.marker_cycle >= 0) begin
           longint air_end;
@@ -1024,6 +1027,7 @@ module tb_isac;
   // Outcomes other than a clean map, by sequence number, set before the run
   logic [31:0] planned_flags[int];
   bit planned_unknown_drops[int];
+  bit planned_skips[int];
 
   always @(posedge clk) begin
     if (tx_marker) begin
@@ -1135,6 +1139,11 @@ module tb_isac;
     total = 0;
     foreach (lengths[i]) begin
       frame_rec f;
+      if (planned_skips.exists(next_seq)) begin
+        total += lengths[i];
+        next_seq++;
+        continue;
+      end
       f = plan_frame(scene, synth, next_seq, total, lengths[i], range_starts[i], dump);
       if (planned_flags.exists(next_seq)) begin
         f.expect_flags = planned_flags[next_seq];
@@ -1520,17 +1529,22 @@ module tb_isac;
     check_counters(-1, -1, 0, -1);
   endtask
 
-  // Reference three symbols late and stalled: drops are counted, nothing hangs
+  // Reference three symbols late and stalled: the symbols that the buffering
+  // rules drop are counted and left out of the map, and nothing hangs
   task automatic test_late_ref();
+    lh_scene scene;
     logic [31:0] dropped;
     logic [31:0] status;
     start_block();
+    scene                    = standard_scene(9);
     u_mapper_a.late_cycles   = 3 * 2740;
     u_mapper_a.stall_percent = 30;
-    planned_unknown_drops[0] = 1'b1;
-    run_frames(standard_scene(9), '{128}, '{0}, 1'b0, 1'b0);
+    u_mapper_a.stall_cap     = 300;
+    if (!predict_late_drops(scene, 128, u_mapper_a.late_cycles, u_mapper_a.stall_cap, model_drops))
+      fail("the buffering rules leave the drops open, so the map cannot be checked");
+    run_frames(scene, '{128}, '{0}, 1'b0, 1'b0);
     wait_frames_checked(DRAIN_LIMIT);
-    check_counters(128, -1, 0, 0);
+    check_counters(128, model_drops.size(), 0, 0);
     reg_read(REG_SYM_DROPPED, dropped);
     reg_read(REG_IRQ_STATUS, status);
     $display("late reference: %0d symbols dropped", dropped);
@@ -1799,6 +1813,8 @@ module tb_isac;
     check_counters(128, 2, 0, 3);
   endtask
 
+  `include "dv/top/tests_gaps.svh"
+
   // Watchdog and test selection
   initial begin
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
@@ -1828,6 +1844,13 @@ module tb_isac;
       "top_near": test_near();
       "top_bad_ref": test_bad_ref();
       "top_blank_clutter": test_blank_clutter();
+      "top_late_ref_max": test_late_ref_max();
+      "top_frame_skip": test_frame_skip();
+      "top_zero_scale_blank": test_zero_scale_blank();
+      "top_abort_idle": test_abort_idle();
+      "top_abort_start": test_abort_start();
+      "top_abort_bank": test_abort_bank();
+      "top_abort_tokens": test_abort_tokens();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);

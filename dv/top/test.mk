@@ -23,3 +23,88 @@ top_slow_mem_ARGS := +test=top_scene_m128 +name=top_slow_mem +axi_mem_lat_min=10
   +axi_mem_aw_ready=30 +axi_mem_w_ready=40 +axi_mem_ar_ready=30 +axi_mem_b_valid=40 +axi_mem_r_valid=40
 top_slow_mem_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_slow_mem 2
 top_slow_mem_TIMEOUT := 600
+
+# Reference as late as two symbol buffers allow, and stalled: nothing dropped, map exact
+TESTS += top_late_ref_max
+top_late_ref_max_TOP := tb_isac
+top_late_ref_max_ARGS := +test=top_late_ref_max
+top_late_ref_max_SEED := 3
+top_late_ref_max_TIMEOUT := 600
+
+# Map headers held until the fourth frame finds no free context: the frame is skipped,
+# counted and missing from the headers, and the frames around it are exact
+TESTS += top_frame_skip
+top_frame_skip_TOP := tb_isac
+top_frame_skip_ARGS := +test=top_frame_skip
+top_frame_skip_SEED := 5
+top_frame_skip_TIMEOUT := 900
+
+# Symbols blank only through zero scale registers or zero coefficients, with clutter removal
+TESTS += top_zero_scale_blank
+top_zero_scale_blank_TOP := tb_isac
+top_zero_scale_blank_ARGS := +test=top_zero_scale_blank
+top_zero_scale_blank_SEED := 7
+top_zero_scale_blank_TIMEOUT := 600
+
+# ABORT while the framer is idle, before a marker and with symbols waiting, then a clean frame
+TESTS += top_abort_idle
+top_abort_idle_TOP := tb_isac
+top_abort_idle_ARGS := +test=top_abort_idle
+top_abort_idle_SEED := 9
+top_abort_idle_TIMEOUT := 600
+
+# ABORT in the cycle the second frame would start, then a clean frame
+TESTS += top_abort_start
+top_abort_start_TOP := tb_isac
+top_abort_start_ARGS := +test=top_abort_start
+top_abort_start_SEED := 11
+top_abort_start_TIMEOUT := 600
+
+# ABORT while a symbol is written to its buffer, then a clean frame
+TESTS += top_abort_bank
+top_abort_bank_TOP := tb_isac
+top_abort_bank_ARGS := +test=top_abort_bank
+top_abort_bank_SEED := 13
+top_abort_bank_TIMEOUT := 600
+
+# ABORT with dropped symbols queued and then passing, each followed by a clean frame
+TESTS += top_abort_tokens
+top_abort_tokens_TOP := tb_isac
+top_abort_tokens_ARGS := +test=top_abort_tokens
+top_abort_tokens_SEED := 15
+top_abort_tokens_TIMEOUT := 600
+
+# Second scenes (other target positions, phases and noise) with other memory timing,
+# checked against the model, and against NumPy where the test writes its frames out
+SEED2_TESTS := top_scene_m128_seed2 top_fast_mem_seed2 top_slow_mem_seed2 top_masked_seed2 \
+  top_clutter_seed2 top_near_seed2 top_blank_clutter_seed2
+TESTS += $(SEED2_TESTS)
+$(foreach t,$(SEED2_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_SEED := 2)$(eval $(t)_TIMEOUT := 600))
+
+# Two frames of the M = 128 scene
+top_scene_m128_seed2_ARGS := +test=top_scene_m128 +name=top_scene_m128_seed2 +scene_variant=2 \
+  +axi_mem_lat_min=8 +axi_mem_lat_max=120 +axi_mem_aw_ready=60 +axi_mem_w_ready=70 +axi_mem_ar_ready=60 \
+  +axi_mem_b_valid=70 +axi_mem_r_valid=75
+top_scene_m128_seed2_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_scene_m128_seed2 2
+
+# The same with memory at full rate and with in-order responses
+top_fast_mem_seed2_ARGS := +test=top_scene_m128 +name=top_fast_mem_seed2 +scene_variant=2 \
+  +axi_mem_lat_min=1 +axi_mem_lat_max=3 +axi_mem_aw_ready=100 +axi_mem_w_ready=100 +axi_mem_ar_ready=100 \
+  +axi_mem_b_valid=100 +axi_mem_r_valid=100 +axi_mem_reorder=0
+top_fast_mem_seed2_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_fast_mem_seed2 2
+
+# The same with slow memory
+top_slow_mem_seed2_ARGS := +test=top_scene_m128 +name=top_slow_mem_seed2 +scene_variant=2 \
+  +axi_mem_lat_min=200 +axi_mem_lat_max=600 +axi_mem_aw_ready=25 +axi_mem_w_ready=35 +axi_mem_ar_ready=25 \
+  +axi_mem_b_valid=35 +axi_mem_r_valid=35
+top_slow_mem_seed2_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_slow_mem_seed2 2
+
+# Coefficient masking, clutter removal (M = 256), the near reflector and blank symbols
+top_masked_seed2_ARGS := +test=top_masked +name=top_masked_seed2 +scene_variant=2 \
+  +axi_mem_lat_min=20 +axi_mem_lat_max=200 +axi_mem_b_valid=50 +axi_mem_r_valid=60
+top_clutter_seed2_ARGS := +test=top_clutter +name=top_clutter_seed2 +scene_variant=2 \
+  +axi_mem_lat_min=2 +axi_mem_lat_max=30 +axi_mem_w_ready=50
+top_near_seed2_ARGS := +test=top_near +name=top_near_seed2 +scene_variant=2 \
+  +axi_mem_lat_min=50 +axi_mem_lat_max=300 +axi_mem_aw_ready=40 +axi_mem_ar_ready=40
+top_blank_clutter_seed2_ARGS := +test=top_blank_clutter +name=top_blank_clutter_seed2 +scene_variant=2 \
+  +axi_mem_lat_min=4 +axi_mem_lat_max=80 +axi_mem_reorder=0
