@@ -12,6 +12,9 @@ longint joined_cycle[$];
 longint ref_first_cycle[$];
 longint ref_last_cycle[$];
 bit ref_in_packet = 1'b0;
+longint ref_held = 0;
+longint ref_held_longest = 0;
+longint ref_held_end = -1;
 longint abort_write_cycle = -1;
 
 always @(posedge clk) begin
@@ -43,7 +46,12 @@ always @(posedge clk) begin
       rx_joined++;
     end
 
-    // Reference packets of the run, by arrival
+    // Reference packets of the run, by arrival, and the longest wait on the port
+    ref_held = ref_tvalid && !ref_tready ? ref_held + 1 : 0;
+    if (ref_held > ref_held_longest) begin
+      ref_held_longest = ref_held;
+      ref_held_end = cycle;
+    end
     if (ref_tvalid && ref_tready) begin
       if (!ref_in_packet) ref_first_cycle.push_back(cycle);
       ref_in_packet = !ref_tlast;
@@ -76,8 +84,10 @@ endfunction
 // buffer is free once the engine has read its four channels (four blocks of
 // 256 beats), which it starts when the whole reference symbol is in and the
 // engine is done with the symbol before (2048 engine clocks per symbol).
-// Latencies the specification leaves open are bracketed: the prediction
-// stands only if every corner gives the same drops, with some margin.
+// What the specification leaves open is bracketed: the mapper's stalls, the
+// pipeline latencies, and a flush of the engine before a dropped symbol
+// passes. The prediction stands only if every corner gives the same drops,
+// with some margin.
 localparam longint READ_SLACK = 300;
 localparam longint ENGINE_SLACK = 300;
 localparam longint FLUSH_SLACK = 1500;
@@ -169,7 +179,6 @@ task automatic test_late_ref_max();
   start_block();
   scene = standard_scene(23);
   u_mapper_a.late_cycles = LATE_REF_MAX;
-  void'($value$plusargs("late_ref=%d", u_mapper_a.late_cycles));
   u_mapper_a.stall_percent = 20;
   u_mapper_a.stall_cap = int'(LATE_STALL_CAP);
   $display("reference %0d clocks after each symbol's last useful sample, limit %0d",
@@ -247,13 +256,16 @@ task automatic test_frame_skip();
     end
   join
   wait_frames_checked(DRAIN_LIMIT);
+  $display("longest wait of a reference beat: %0d cycles, up to cycle %0d", ref_held_longest,
+           ref_held_end);
   check_counters(5 * M, M, 1, 0);
 endtask
 
 // Symbols that carry power but divide to nothing: a scale code whose register
 // is 0 from reset (6), a code whose register software wrote to 0 (5), power
 // only in bins whose coefficient is 0, and the last two together. Clutter
-// removal must leave every one of them out of the mean.
+// removal must leave every one of them out of the mean, which static clutter
+// in the scene makes visible.
 task automatic test_zero_scale_blank();
   localparam int M = 128;
   localparam int ZERO_CODE = 6;
@@ -273,6 +285,7 @@ task automatic test_zero_scale_blank();
 
   scene = new(27);
   scene.add_standard_targets();
+  scene.add_static_clutter();
   scene.marker_offset = MARKER_OFFSET;
   scene.data_code = 0;
   scene.narrow_lo = 200;
@@ -315,15 +328,19 @@ task automatic test_zero_scale_blank();
   end
 
   // The map check can tell: with blank symbols in the clutter mean as zeros,
-  // cells of the stationary target's row leave the error bound
-  row = scene.expected_row(2, 0);
-  largest = f.tlm.max_cell();
+  // cells on the rows of the stationary reflectors leave the error bound
+  largest   = f.tlm.max_cell();
   sensitive = 0;
-  for (int d = 0; d < M; d++)
+  for (int p = 0; p < scene.num_reflectors(); p++) begin
+    if (scene.velocity[p] != 0.0) continue;
+    row = scene.expected_row(p, 0);
+    for (int d = 0; d < M; d++)
     if (!f.tlm.cell_matches(row, d, lh_tlm::to_binary32(mean_fault_cell(f.tlm, row, d)), largest))
       sensitive++;
-  $display("%0d of %0d cells of row %0d would fail with blank symbols in the mean", sensitive, M,
-           row);
+  end
+  $display(
+      "%0d cells on the rows of stationary reflectors would fail with blank symbols in the mean",
+      sensitive);
   if (sensitive == 0) fail("blank symbols in the clutter mean would pass the map check");
 endtask
 
@@ -368,7 +385,7 @@ task automatic write_abort();
   logic [31:0] value;
   pause_poller();
   reg_write(REG_CTRL, CTRL_ABORT_WRITE);
-  $display("cycle %0d: ABORT written", abort_write_cycle);
+  $display("cycle %0d: ABORT written", cycle);
   reg_read(REG_CTRL, value);
   if (value[CTRL_ENABLE] || value[CTRL_ABORT]) fail($sformatf("CTRL %h after ABORT", value));
   poll_enable = 1'b1;
@@ -448,13 +465,13 @@ task automatic test_abort_idle();
   check_counters(2 * M, 2, 0, 0);
 endtask
 
-// ABORT in the cycle the second frame would start. With no gaps and no skew
-// the radio delivers one joined beat every five clocks, so we know the cycle
-// in which the beat holding the frame's first sample is accepted. The frame
+// ABORT in the cycle a second frame would start. With no gaps and no skew the
+// radio delivers one joined beat every five clocks, so we know the cycle in
+// which the beat holding that frame's first sample is accepted. The frame
 // before completes without the ABORTED flag. Whether its last symbols, which
 // still wait for their transforms, are dropped is not fixed by the table, so
 // we take the count from its header and drop the last ones in the model.
-task automatic test_abort_start();
+task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int dropped_total);
   localparam int M = 128;
   lh_scene scene;
   lh_radio_synth synth;
@@ -463,17 +480,16 @@ task automatic test_abort_start();
   longint target;
   int dropped;
   int markers_before;
+  logic [127:0] word;
 
-  start_block();
-  u_radio.gap_percent = 0;
-  u_radio.skew = '{default: 0};
-  scene = standard_scene(35);
+  scene = standard_scene(seed);
+  scene.marker_offset = marker_offset;
   synth = new(scene);
-  f = plan_frame(scene, synth, 0, 0, M, 0, 1'b0);
+  f = plan_frame(scene, synth, next_seq, 0, M, 0, 1'b0);
   f.any_dropped = 1'b1;
   f.compare_cells = 1'b0;
   frames.push_back(f);
-  next_seq = 1;
+  next_seq++;
 
   reg_write(REG_MARKER_OFFSET, 32'(scene.marker_offset));
   reg_write(REG_RANGE_START, 32'h0);
@@ -500,7 +516,7 @@ task automatic test_abort_start();
       while (cycle < target - 3) @(posedge clk);
       reg_write(REG_CTRL, CTRL_ABORT_WRITE);
       wait_sample(start_sample);
-      $display("cycle %0d: ABORT written, frame 1 first sample accepted in cycle %0d",
+      $display("cycle %0d: ABORT written, first sample of the next frame accepted in cycle %0d",
                abort_write_cycle, sample_cycle(start_sample));
       if (abort_write_cycle != sample_cycle(start_sample))
         fail($sformatf(
@@ -515,29 +531,47 @@ task automatic test_abort_start();
   wait_status(STATUS_IDLE_BIT, STATUS_IDLE_BIT, DRAIN_LIMIT, "STATUS.IDLE after ABORT");
   repeat (ABORT_SETTLE) if (!f.checked) @(posedge clk);
   if (!f.checked || f.ctx < 0) begin
-    fail("frame 0 has no final header");
+    fail($sformatf("frame %0d has no final header", f.seq));
     return;
   end
 
-  // Frame 1 took no sequence number, and frame 0 is checked with the drops its
-  // header reports
+  // The cut-off frame took no sequence number. The frame before is checked
+  // with the drops its header reports, if it has a map at all.
   dropped = f.header_dropped;
-  $display("frame 0 header reports %0d dropped symbols", dropped);
+  dropped_total += dropped;
+  $display("frame %0d header reports %0d dropped symbols", f.seq, dropped);
+  word = u_mem.peek(64'(MAP_HDR_BASE + 40'(f.ctx * MAP_HDR_BYTES) + 40'h10));
   if (dropped < 0 || dropped > 2)
-    fail($sformatf("frame 0 dropped %0d symbols, only the two in the buffers can wait", dropped));
-  else begin
+    fail($sformatf(
+         "frame %0d dropped %0d symbols, only the two in the buffers can wait", f.seq, dropped));
+  else if (word[31:0] == FLAG_VALID) begin
     for (int m = M - dropped; m < M; m++) f.tlm.drop_symbol(m);
     f.tlm.finish_frame();
     check_map(f, f.ctx);
   end
+endtask
+
+// First with the frame boundary between two beats, then inside one beat, so
+// that the last sample of the frame before comes in the cycle of the ABORT
+task automatic test_abort_start();
+  localparam int M = 128;
+  int dropped;
+
+  start_block();
+  u_radio.gap_percent = 0;
+  u_radio.skew = '{default: 0};
+  dropped = 0;
+  abort_next_frame(35, MARKER_OFFSET - 1, dropped);
   check_counters(M, dropped, 0, 0);
+  abort_next_frame(36, MARKER_OFFSET, dropped);
+  check_counters(2 * M, dropped, 0, 0);
 
   // A clean frame
   u_radio.gap_percent = 20;
   u_radio.skew = '{0, 3, 7, 1};
   run_frames(standard_scene(37), '{M}, '{0}, 1'b0, 1'b0);
   wait_frames_checked(DRAIN_LIMIT);
-  check_counters(2 * M, dropped, 0, 0);
+  check_counters(3 * M, dropped, 0, 0);
 endtask
 
 // ABORT in the middle of symbol 45 while it is written to its buffer. Symbol
@@ -565,20 +599,37 @@ task automatic test_abort_bank();
   check_counters(CUT + 1 + M, 1, 0, 0);
 endtask
 
+// Nominal cycle of a symbol's first useful sample is within a window of now
+function automatic bit near_symbol_start(lh_scene scene, int last_symbol, longint window);
+  longint nominal;
+  for (int s = 0; s <= last_symbol; s++) begin
+    nominal = joined_cycle[0] + 5 * (first_useful_sample(scene, s) / 2);
+    if (nominal > cycle - window && nominal < cycle + window) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // ABORT while dropped symbols pass. The reference runs three symbols late, so
 // symbols 2, 3 and 4 find both buffers full. The first ABORT comes in symbol 3,
 // with two dropped symbols queued behind symbol 0, which still waits for its
-// reference: all four framed symbols are dropped. The second comes early in
-// symbol 6, after symbols 0 and 1 have started their transforms, while the
-// dropped ones go through: 0 and 1 are done, 2 to 4 were dropped, 5 waits for
-// its reference and 6 is cut short. Each ABORT is followed by a clean frame.
+// reference: all four framed symbols are dropped. The second comes once symbol
+// 1 has started its transforms and SYM_DROPPED has counted the first dropped
+// symbol, so the others are still on their way. Symbols 0 and 1 are done, and
+// every other symbol framed before the ABORT is dropped. Each ABORT is followed
+// by a clean frame.
 task automatic test_abort_tokens();
   localparam int M = 128;
+  localparam int LAST_SYMBOL = 12;
   localparam longint LATE = 3 * 2740;
   localparam int STALL_CAP = 200;
+  localparam longint POLL_LIMIT = 40_000;
   lh_scene scene;
   frame_rec aborted;
   int drops[$];
+  int framed;
+  longint since;
+  longint first;
+  logic [31:0] dropped_before;
   logic [31:0] value;
 
   start_block();
@@ -604,17 +655,39 @@ task automatic test_abort_tokens();
 
   // Dropped symbols passing
   scene = standard_scene(47);
-  aborted = expect_aborted(scene, M, 5);
+  aborted = expect_aborted(scene, M, 0);
   u_mapper_a.late_cycles = LATE;
   u_mapper_a.stall_cap = STALL_CAP;
-  start_run(scene, M, 12);
-  wait_sample(first_useful_sample(scene, 6) + 128);
-  reg_read(REG_SYM_DROPPED, value);
-  $display("cycle %0d: SYM_DROPPED %0d before the ABORT", cycle, value - 4);
+  reg_read(REG_SYM_DROPPED, dropped_before);
+  start_run(scene, M, LAST_SYMBOL);
+  while (ref_last_cycle.size() < 2) @(posedge clk);
+  repeat (READ_SLACK + 100) @(posedge clk);
+  pause_poller();
+  since = cycle;
+  do begin
+    reg_read(REG_SYM_DROPPED, value);
+    if (cycle - since > POLL_LIMIT) begin
+      fail("SYM_DROPPED did not move after symbol 1 had its reference");
+      break;
+    end
+  end while (value == dropped_before);
+  while (near_symbol_start(scene, LAST_SYMBOL, 100)) @(posedge clk);
   write_abort();
+
+  // Framed symbols by their first useful sample at the ports
+  framed = 0;
+  for (int s = 0; s <= LAST_SYMBOL; s++) begin
+    first = sample_cycle(first_useful_sample(scene, s));
+    if (first >= 0 && first < abort_write_cycle) framed++;
+    if (first >= 0 && first - abort_write_cycle <= 16 && abort_write_cycle - first <= 16)
+      fail($sformatf("ABORT within 16 cycles of symbol %0d, so its outcome is open", s));
+  end
+  aborted.expect_dropped = framed - 2;
+  $display("%0d dropped symbols counted at the ABORT, %0d symbols framed", value - dropped_before,
+           framed);
   finish_abort(aborted);
-  check_counters(4 + M + 7, 9, 0, 0);
+  check_counters(4 + M + framed, 4 + framed - 2, 0, 0);
   run_frames(standard_scene(49), '{M}, '{0}, 1'b0, 1'b1, 8000);
   wait_frames_checked(DRAIN_LIMIT);
-  check_counters(4 + 2 * M + 7, 9, 0, 0);
+  check_counters(4 + 2 * M + framed, 4 + framed - 2, 0, 0);
 endtask
