@@ -25,8 +25,6 @@ module lh_fft_sdf_stage
   logic [BEAT_W-1:0] pos;
   logic butterfly;
   logic rotate;
-  logic [DELAY-1:0] line_valid_r;
-  lh_cplx_t [DELAY-1:0][LANES-1:0] line_r;
   lh_cplx_t [LANES-1:0] line_out;
   lh_cplx_t [LANES-1:0] line_in;
   lh_cplx_t [LANES-1:0] sum;
@@ -49,9 +47,6 @@ module lh_fft_sdf_stage
   end else begin : g_plain
     assign rotate = 1'b0;
   end
-
-  assign line_out = line_r[DELAY-1];
-  assign line_out_valid = line_valid_r[DELAY-1];
 
   // Butterfly, with -j folded into the operand choice
   always_comb begin
@@ -88,7 +83,7 @@ module lh_fft_sdf_stage
     end
   end
 
-  // Feedback line and position
+  // Position and feedback line
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
@@ -97,19 +92,17 @@ module lh_fft_sdf_stage
     end
   end
 
-  if (DELAY > 1) begin : g_line
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) line_valid_r <= '0;
-      else line_valid_r <= {line_valid_r[DELAY-2:0], i_valid};
-    end
-    always_ff @(posedge i_clk) line_r <= {line_r[DELAY-2:0], line_in};
-  end else begin : g_line_one
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) line_valid_r <= '0;
-      else line_valid_r <= i_valid;
-    end
-    always_ff @(posedge i_clk) line_r <= line_in;
-  end
+  lh_fft_delay #(
+      .DELAY(DELAY),
+      .WIDTH($bits(line_in))
+  ) u_line (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_valid),
+      .i_data (line_in),
+      .o_valid(line_out_valid),
+      .o_data (line_out)
+  );
 
   // Output
   always_ff @(posedge i_clk) begin
