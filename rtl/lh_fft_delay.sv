@@ -34,6 +34,7 @@ module lh_fft_delay #(
       else slot_r <= slot_r + 1'b1;
     end
 
+    // Valid bits stay in reset flops, so no stale beat leaves after a reset
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) valid_line_r <= '0;
       else valid_line_r[slot_r] <= i_valid;
@@ -42,11 +43,12 @@ module lh_fft_delay #(
     assign o_valid = valid_line_r[slot_r];
 
     if (DELAY >= RAM_MIN_DELAY) begin : g_ram
-      // Row r holds beats 2r and 2r + 1. An even beat parks in low_r and an
-      // odd one in high_r, and the next even beat writes both to the row
-      // before theirs. An odd beat reads the row after its own, whose beats
-      // leave in the next two cycles, the second from read data the RAM holds
-      // through that write.
+      // Row r holds slots 2r and 2r + 1. An even beat waits in low_r and an
+      // odd one in high_r, and the next even beat writes the pair to their
+      // row, so the RAM access has a stage of its own. An odd beat reads the
+      // next row, whose two old beats go out in the following two cycles. The
+      // second of them comes from read data that the RAM holds through the
+      // write in between.
       localparam int ROWS = DELAY / 2;
       localparam int ROW_W = SLOT_W - 1;
 
