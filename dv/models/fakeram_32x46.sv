@@ -1,0 +1,21 @@
+// Simulation model of the ASAP7 fakeram_32x46 macro (32 words of 46 bits)
+module fakeram_32x46 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 4:0] addr_in,
+    input  logic [45:0] wd_in,
+    output logic [45:0] rd_out
+);
+
+  logic [45:0] mem[32];
+
+  // One access a clock, read data held until the next read
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      else rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule

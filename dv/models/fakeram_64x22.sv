@@ -1,0 +1,21 @@
+// Simulation model of the ASAP7 fakeram_64x22 macro (64 words of 22 bits)
+module fakeram_64x22 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [21:0] wd_in,
+    output logic [21:0] rd_out
+);
+
+  logic [21:0] mem[64];
+
+  // One access a clock, read data held until the next read
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      else rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
