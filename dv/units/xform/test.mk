@@ -6,6 +6,16 @@ xform_engine_ARGS := +blocks=40
 xform_engine_SEED := 3
 xform_engine_TIMEOUT := 300
 
+# The same engine test with the delay lines on the ASAP7 macro models
+tb_fft_core_macros_SRC := $(tb_fft_core_SRC)
+tb_fft_core_macros_MODULE := tb_fft_core
+tb_fft_core_macros_FLAGS := +define+LH_ASAP7_MACROS
+TESTS += xform_engine_macros
+xform_engine_macros_TOP := tb_fft_core_macros
+xform_engine_macros_ARGS := +blocks=40
+xform_engine_macros_SEED := 19
+xform_engine_macros_TIMEOUT := 300
+
 tb_xform_SRC := -f rtl/lh_common.f -f rtl/lh_xform.f dv/units/xform/tb_xform.sv
 TESTS += xform_sched xform_drop xform_abort xform_reset xform_load
 xform_sched_TOP := tb_xform
