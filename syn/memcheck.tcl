@@ -1,4 +1,5 @@
-# RAM size check ahead of the flow: any written array over 4,096 bits must be a macro
+# RAM size check ahead of the flow: any written array over 4,096 bits must be a
+# macro. It also counts the macros of each shape.
 yosys -import
 
 # Elaborate as the flow does
@@ -33,6 +34,19 @@ foreach path [tee -q -s result.string select -list t:\$mem_v2] {
     incr failed
   }
 }
+
+# Macros by shape
+set macros 0
+foreach lib $::env(ADDITIONAL_LIBS) {
+  set cell [file rootname [file tail $lib]]
+  set found [string trim [tee -q -s result.string select -list t:$cell]]
+  set count [expr {($found eq "") ? 0 : [llength [split $found "\n"]]}]
+  if {$count} {
+    puts "memcheck: $count $cell"
+  }
+  incr macros $count
+}
+puts "memcheck: $macros RAM macros"
 
 puts "memcheck: largest constant table $largest_rom bits"
 if {$failed} {
