@@ -14,8 +14,9 @@ Running it
 flow scripts, with the asap7 platform and its fakeram macros. It copies
 ``rtl/`` and ``syn/`` into ``build/synth/`` and runs there, in three steps:
 
-#. ``syn/memcheck.tcl`` elaborates the design in Yosys and fails if any
-   written array over 4,096 bits is left outside the RAM macros.
+#. ``syn/memcheck.tcl`` elaborates the design in Yosys, fails if any
+   written array over 4,096 bits is left outside the RAM macros, and counts
+   the macros of each shape (in ``memcheck.log``).
 #. The flow runs ``synth`` (Yosys with the slang front end, then ABC).
 #. ``syn/timing.tcl`` loads the netlist in OpenROAD with the slow-corner
    libraries and writes the timing reports.
@@ -34,7 +35,7 @@ File                          Contents
                               macros, memory limit)
 ``syn/constraint.sdc``        clock and port delays
 ``syn/flist.awk``             expands ``rtl/lh_isac.f`` into a source list
-``syn/memcheck.tcl``          RAM size check
+``syn/memcheck.tcl``          RAM size check and macro count
 ``syn/timing.tcl``            setup timing of the netlist, grouped by unit
 ============================  ==============================================
 
@@ -57,10 +58,69 @@ Report                               Contents
 Setup
 -----
 
-RAMs. ``syn/config.mk`` defines ``LH_ASAP7_MACROS``, so ``lh_ram_sp`` builds every
-array over 4,096 bits from ``fakeram7_256x32`` macros. The flow reads the
-macro as a black box from its Liberty file, and its LEF and Liberty files are
-listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
+RAMs. ``syn/config.mk`` defines ``LH_ASAP7_MACROS``, so ``lh_ram_sp`` builds
+every array over 4,096 bits from the platform's single-port fakeram macros.
+The flow reads the macros as black boxes from their Liberty files, and the LEF
+and Liberty files of every shape the wrapper can choose are listed in
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Smaller arrays stay behavioural
+and the flow maps them to flops.
+
+For each array the wrapper picks, at elaboration, the macro shape that gives
+the least total macro area and tiles it in width and depth. The Liberty areas
+of the candidate shapes all work out to 0.042 um² a bit, so the least area is
+the tiling that leaves the fewest macro bits unused. Tilings within 0.1 % of
+each other are taken as equal, and then the one with fewer macros wins (a
+256 x 64 array takes one 256x64 macro rather than two 256x32). The 64x256
+macro costs twice as much a bit and is not a candidate. For example, a
+frequency-buffer bank of 256 x 44 used to take two columns of 256x32, with 20
+bits of the second one unused, for 688 um². Four rows of two 64x22 hold it
+with no spare bit in 473 um².
+
+=====================================  =========  ==================  ======  ===========
+Arrays                                 Size       Macro, tiling       Macros  Area (um²)
+=====================================  =========  ==================  ======  ===========
+ingest banks (32)                      256 x 32   256x32, 1 x 1       32      11,007.5
+corner-turn staging (8)                2048 x 32  256x32, 8 x 1       64      22,015.0
+corner-turn bin buffers (8)            1024 x 33  256x34, 4 x 1       32      11,695.5
+reference store slots (4)              256 x 64   256x64, 1 x 1       4       2,751.9
+map export rows (2)                    128 x 128  128x64, 1 x 2       4       1,375.9
+reference coefficients (4)             512 x 16   512x8, 1 x 2        8       1,375.9
+corner-turn exponents (3)              512 x 36   512x8, 1 x 5        15      2,579.9
+Doppler window (1)                     1024 x 16  512x8, 2 x 2        4       688.0
+frequency-buffer banks (16)            256 x 44   64x22, 4 x 2        128     7,567.6
+Doppler delay line of 256 (2 banks)    128 x 44   64x22, 2 x 2        8       473.0
+Doppler accumulator banks (2)          256 x 124  64x25, 4 x 5        40      2,687.4
+engine delay line of 128 beats (1)     64 x 288   64x21, 1 x 14       14      790.1
+engine delay lines of 64 and 32 (2)    32 x 288,  32x46, 1 x 7        14      865.3
+                                       16 x 288
+total                                                                 367     65,873.1
+=====================================  =========  ==================  ======  ===========
+
+The tiling is rows x columns of one array, and the area is the Liberty area
+of all the macros on the line. ``syn/memcheck.tcl`` prints the count of every
+shape, and the test ``ram_macros`` checks the tiling of each of these sizes.
+
+Note that the least area comes from many small macros. The design now has 367
+macros instead of 244, and 136 of them are the 64x22 (5.9 x 11.2 um). The
+placement halo and the power and signal routing around that many small blocks
+are not in the area above, and layout may show that fewer, larger macros are
+the better trade for the frequency buffer and the Doppler accumulator.
+
+Macro models. The platform files give pins and timing only. Our simulation
+models in ``dv/models/`` (one for each shape the design uses) do one access a
+clock and hold the read data until the next read, which is what
+``lh_ram_sp`` promises and what its users rely on. The tests ``ram_macros``
+and ``xform_engine_macros`` are built with ``LH_ASAP7_MACROS`` and run on
+these models.
+
+Engine delay lines. The delay-feedback stages of ``u_xform`` hold 255 beats
+of 144 bits in eight lines of 128 beats down to 1. A line advances one slot a
+beat of the engine clock and writes one row, and nothing shifts. The lines of
+32 beats and more keep two beats in each row of a single-port RAM, written on
+even beats and read on odd ones (64 x 288, 32 x 288 and 16 x 288, all above
+4,096 bits and so in macros). A beat waits in a parking register until its
+pair is complete, so the RAM write has a stage of its own. The shorter lines
+are flop arrays.
 
 Clock gates. ``LH_ASAP7_CELLS`` makes ``lh_clock_gate`` instantiate
 ``OPENROAD_CLKGATE``, and ``OPENROAD_CLKGATE`` makes the platform map it to
@@ -77,9 +137,10 @@ limit is raised to 26,624 bits. The 4,096-bit rule for RAMs is enforced by
 Mapping. ``SYNTH_ARGS = -noabc`` keeps Yosys from running its own ABC pass
 inside ``synth``, because the flow runs ABC with the Liberty files
 afterwards with the clock period as its delay target. The slack depends on
-the ABC script, and not in the obvious direction. Area mapping
-(``ABC_AREA=1``) gave +1,236.5 ps worst slack against +1,106.7 ps for the
-default speed script, whose figures are the ones given below.
+the ABC script, and not in the obvious direction. On the RTL before the
+engine delay lines moved to RAM, area mapping (``ABC_AREA=1``) gave
++1,236.5 ps worst slack against +1,106.7 ps for the default speed script.
+The figures below are for the default speed script.
 
 Constraints. The clock ``clk`` on ``i_clk`` has a period of 3,255 ps with no
 uncertainty. Every other input and every output has a maximum delay of 20% of
@@ -92,61 +153,90 @@ Corners. ``CORNER = WC`` makes synthesis map against the slow libraries (SS,
 Results
 -------
 
-The figures are for the RTL as it was when this page was written, mapped with
-the default speed script.
+The figures below were measured with ``make synth`` (default speed script)
+on the RTL with the engine delay lines in RAM and the macro shapes chosen as
+above. The column "before" repeats the previous run, on the RTL with shift
+registers for the delay lines and 256x32 macros throughout.
 
-=============================  ===============
-Quantity                       Value
-=============================  ===============
-cells                          524,322
-flip-flops                     82,745
-RAM macros (256 x 32)          244
-clock gates (ICG)              2
-standard-cell area             76,729 um2
-macro area                     83,932 um2
-total area                     160,662 um2
-endpoints timed                91,514
-worst setup slack (WC)         +1,106.7 ps
-total negative slack (WC)      0
-=============================  ===============
+=============================  ==============  ==============
+Quantity                       Before          After
+=============================  ==============  ==============
+cells                          524,322         521,046
+flip-flops                     82,745          51,405
+RAM macros                     244             367
+clock gates (ICG)              2               2
+standard-cell area             76,729 um²      67,749 um²
+macro area                     83,932 um²      65,873 um²
+total area                     160,662 um²     133,622 um²
+endpoints timed                91,514          64,586
+worst setup slack (WC)         +1,106.7 ps     +1,172.0 ps
+total negative slack (WC)      0               0
+=============================  ==============  ==============
 
-The flip-flops by unit show where the area goes. The delay lines of the shared
-engine are shift registers of flops, and those of the first radix-2² pair
-alone hold 28,148 flops.
+The cell count hardly falls, although 31,340 flops are gone. The addressed
+flop lines need a write-enable and a read multiplexer on every bit, and the
+deeper tilings of the other units add read multiplexers after their macros.
+A flop is about four times the area of a two-input gate, so the standard-cell
+area falls by 9,000 um² all the same.
 
-==============  ===========  ========
-Unit            Flip-flops   Macros
-==============  ===========  ========
-``u_xform``     43,429       0
-``u_doppler``   16,119       16
-``u_ctdma``     8,293        140
-``u_refdiv``    6,013        48
-``u_ingest``    4,118        32
-``u_ctrl``      3,172        0
-``g_mapx``      944          8
-``u_axi_mst``   605          0
-==============  ===========  ========
+Flip-flops and macros by unit, counted by instance name in the netlist:
+
+==============  ==========  ==========  ========  ========
+Unit            Flip-flops  Flip-flops  Macros    Macros
+                before      after       before    after
+==============  ==========  ==========  ========  ========
+``u_xform``     43,429      12,064      0         28
+``u_doppler``   16,119      16,124      16        52
+``u_ctdma``     8,293       8,290       140       111
+``u_refdiv``    6,013       6,033       48        140
+``u_ingest``    4,118       4,123       32        32
+``u_ctrl``      3,172       3,171       0         0
+``g_mapx``      944         944         8         4
+``u_axi_mst``   605         605         0         0
+==============  ==========  ==========  ========  ========
+
+In ``u_xform`` the 36,720 data flops of the shift registers became 4,464 flops
+in the short lines, 864 parking flops and 32,256 RAM bits in 28 macros
+(1,655 um²). The small changes in the other units come from the row selects
+of their new tilings.
+
+The netlist is flat and most gates lose their names in mapping, so cells and
+area by unit can only be estimated. We charged every unnamed gate to the unit
+of the nearest named register or macro that it feeds, walking the netlist of
+this run outside the flow. By that count ``u_xform`` has about 188,000 cells
+and 24,030 um² of standard cells, plus its 1,655 um² of macros. The previous
+run gave flops by unit only, so there is no such figure for the old
+``u_xform``.
 
 Worst setup path of every unit at the slow corner:
 
 =============  ==========  =====================================================
 Unit           Slack (ps)  Worst path
 =============  ==========  =====================================================
-``u_doppler``  1,106.7     last butterfly output ``u_fft.g_stage[8].u_bf.o_im``
-                           to ``u_acc.sq_im_r`` (power square)
-``u_refdiv``   1,170.2     ``ii8_r`` to ``pi9_r`` in lane 0 (sum of products)
-``u_xform``    1,248.2     ``twiddle_r`` to ``prod_qq_r`` in the rotator of
-                           pair 2 (multiply stage)
-``u_ctdma``    1,341.2     ``u_rd.u_recip.o_recip`` to ``u_rd.m2_low_r``
-                           (reciprocal scale multiply)
-ports          1,412.2     ``i_apb_pwdata`` to ``o_apb_pready``, combinational
-                           through ``u_ctrl``
-``u_ctrl``     1,510.5     ``g_mapx.u_mapx.state_r`` to
+``u_doppler``  1,172.0     ``o_frame`` to the address of the ``u_acc`` bank
+                           macros (64x25), one net to 20 macros
+``u_refdiv``   1,192.4     ``lane_valid_r`` to the address of the ``u_fbuf``
+                           bank macros (64x22), one net to 32 macros
+``u_xform``    1,264.1     ``twiddle_r`` to ``prod_qq_r`` in the rotator of
+                           pair 0 (multiply stage)
+``u_ctrl``     1,419.5     ``g_mapx.u_mapx.state_r`` to
                            ``u_ctx.lat_sample_r``
-``u_ingest``   2,056.9     ``u_bank.wr_data_r`` to ``u_bank.mag_r``
-``g_mapx``     2,154.1     ``flen_r`` to ``bank_addr_r``
-``u_axi_mst``  2,311.0     ``i_axi_arready`` to ``u_ar_slice.o_data``
+``u_ctdma``    1,446.0     ``u_rd.u_recip.o_recip`` to ``u_rd.m2_low_r``
+                           (reciprocal scale multiply)
+ports          1,463.3     ``i_apb_pwdata`` to ``o_apb_pready``, combinational
+                           through ``u_ctrl``
+``u_ingest``   2,141.2     ``u_bank.wr_data_r`` to ``u_bank.mag_r``
+``g_mapx``     2,160.3     ``flen_r`` to ``bank_addr_r``
+``u_axi_mst``  2,295.6     ``i_axi_arready`` to ``u_ar_slice.o_data``
 =============  ==========  =====================================================
+
+The two worst paths are address nets that reach many small macros through
+single unbuffered gates, with slews of 1.4 ns and 2.3 ns. Repair in layout
+will buffer them (see below). In ``u_xform`` the delay lines are not near the
+limit. Their worst path, from the slot pointer through the write enable of a
+16-beat flop line, has 1,304 ps of slack. The butterflies of the three stages
+that take read data straight from the macros have 1,727 ps or more at their
+output registers.
 
 DR13. Every complex multiply meets timing in two stages with room to spare.
 The worst stage of each multiplier is:
@@ -154,25 +244,25 @@ The worst stage of each multiplier is:
 ===============================================  ==========
 Multiplier instance                              Slack (ps)
 ===============================================  ==========
-``u_doppler.u_acc`` (channel power)              1,106.7
-``u_doppler.u_fft.g_stage[*].g_mul.u_twmul``     1,154.3
-``u_refdiv.g_lane[*].u_lane``                    1,170.2
-``u_xform.u_core.g_pair[*].g_rotate.u_rotate``   1,248.2
-``u_xform.u_core.u_rotate_lanes``                1,320.0
-``u_ctdma.u_rd`` (reciprocal scale)              1,341.2
+``u_refdiv.g_lane[*].u_lane``                    1,197.1
+``u_doppler.u_acc`` (channel power)              1,206.1
+``u_doppler.u_fft.g_stage[*].g_mul.u_twmul``     1,216.8
+``u_xform.u_core.g_pair[*].g_rotate.u_rotate``   1,264.1
+``u_xform.u_core.u_rotate_lanes``                1,351.8
+``u_ctdma.u_rd`` (reciprocal scale)              1,446.0
 ===============================================  ==========
 
-The longest of these stages (the power square) arrives at 2.14 ns, which
-leaves about a third of the period for wires and clock skew after placement.
+The tightest of these stages leaves 1.2 ns, about a third of the period, for
+wires and clock skew after placement.
 
 What this run does not cover
 ----------------------------
 
 The netlist is not placed, so the clock is ideal, wires have no capacitance
-and high-fanout nets have no buffers. The select of the corner-turn bin
-buffers (``u_ctdma.u_rd.f4_valid_r``) shows the effect. In the area-mapped
-netlist it drives 41 and then 32 macro pins through single gates with a
-2.3 ns slew, which repair in layout will buffer. Slack will shrink after
+and high-fanout nets have no buffers. The macro address nets of the Doppler
+accumulator and the frequency buffer show the effect. They drive 20 and 32
+macro pins through single gates with slews up to 2.3 ns, which repair in
+layout will buffer. Slack will shrink after
 placement, and this run only shows that no unit is near the limit in logic
 depth.
 
