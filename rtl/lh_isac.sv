@@ -103,6 +103,7 @@ module lh_isac
   logic sym_valid;
   logic sym_ready;
   lh_sym_info_t sym_info;
+  logic abort_ack;
   logic sb_rd_en;
   logic sb_rd_bank;
   logic [CH_W-1:0] sb_rd_ch;
@@ -174,6 +175,8 @@ module lh_isac
   logic [CTX_W-1:0] list_hdr_done_ctx;
   logic list_overflow;
   logic [CTX_W-1:0] list_overflow_ctx;
+  logic list_axi_err;
+  logic [CTX_W-1:0] list_axi_err_ctx;
 
   // Table access ports
   logic coef_tbl_valid;
@@ -267,6 +270,8 @@ module lh_isac
       .i_ct_axi_err_ctx   (ct_axi_err_ctx),
       .i_map_axi_err      (map_axi_err),
       .i_map_axi_err_ctx  (map_axi_err_ctx),
+      .i_list_axi_err     (list_axi_err),
+      .i_list_axi_err_ctx (list_axi_err_ctx),
       .i_axi_error_burst  (axi_error_burst),
       .i_map_hdr_done     (map_hdr_done),
       .i_map_hdr_done_ctx (map_hdr_done_ctx),
@@ -317,6 +322,7 @@ module lh_isac
       .o_sym_valid      (sym_valid),
       .i_sym_ready      (sym_ready),
       .o_sym_info       (sym_info),
+      .o_abort_ack      (abort_ack),
       .i_sb_rd_en       (sb_rd_en),
       .i_sb_rd_bank     (sb_rd_bank),
       .i_sb_rd_ch       (sb_rd_ch),
@@ -331,6 +337,7 @@ module lh_isac
       .i_rst_n          (i_rst_n),
       .i_test_en        (i_test_en),
       .i_abort          (abort),
+      .i_abort_ack      (abort_ack),
       .i_sym_valid      (sym_valid),
       .o_sym_ready      (sym_ready),
       .i_sym_info       (sym_info),
@@ -526,6 +533,10 @@ module lh_isac
         .o_busy         (map_busy)
     );
   end else begin : g_no_mapx
+    logic unused_map_inputs;
+
+    // Settings only the map export reads
+    assign unused_map_inputs = ^{map_base, ctx_dropped};
     assign map_frame_ready = 1'b1;
     assign map_cell_ready = 1'b1;
     assign wr_req_valid[WR_CLIENT_MAP] = 1'b0;
@@ -568,6 +579,8 @@ module lh_isac
         .o_hdr_done_ctx     (list_hdr_done_ctx),
         .o_overflow         (list_overflow),
         .o_overflow_ctx     (list_overflow_ctx),
+        .o_axi_err          (list_axi_err),
+        .o_axi_err_ctx      (list_axi_err_ctx),
         .o_gate_req         (cfar_gate_req),
         .i_gate_en          (cfar_gate_en),
         .o_busy             (list_busy)
@@ -588,6 +601,8 @@ module lh_isac
     assign list_hdr_done_ctx = '0;
     assign list_overflow = 1'b0;
     assign list_overflow_ctx = '0;
+    assign list_axi_err = 1'b0;
+    assign list_axi_err_ctx = '0;
     assign cfar_gate_req = 1'b0;
     assign list_busy = 1'b0;
   end
