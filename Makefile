@@ -109,7 +109,7 @@ test:
 	echo "$$known known failures listed in doc/known_issues.rst"; \
 	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
 
-# Synthesis of the CFAR_EN = 0 build on ASAP7 with the OpenROAD flow scripts,
+# Synthesis of the default build on ASAP7 with the OpenROAD flow scripts,
 # from a copy of rtl/ and syn/ in $(BUILD)/synth, then setup timing of the
 # netlist at the slow corner. The target fails if the flow cannot run or if
 # any setup slack is negative.

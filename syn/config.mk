@@ -1,4 +1,4 @@
-# Lhotse-ISAC synthesis on ASAP7 (CFAR_EN = 0, MAP_EXPORT_EN = 1)
+# Lhotse-ISAC synthesis on ASAP7, default build (CFAR_EN = 1, MAP_EXPORT_EN = 1)
 
 export PLATFORM    = asap7
 export DESIGN_NAME = lh_isac
@@ -10,7 +10,7 @@ LH_ROOT := $(realpath $(dir $(DESIGN_CONFIG))..)
 export VERILOG_FILES = $(addprefix $(LH_ROOT)/,$(shell cd $(LH_ROOT) && awk -f syn/flist.awk rtl/lh_isac.f))
 export SDC_FILE      = $(LH_ROOT)/syn/constraint.sdc
 
-export VERILOG_TOP_PARAMS = CFAR_EN 0 MAP_EXPORT_EN 1
+export VERILOG_TOP_PARAMS = CFAR_EN 1 MAP_EXPORT_EN 1
 export VERILOG_DEFINES    = -D SYNTHESIS -D LH_ASAP7_MACROS -D LH_ASAP7_CELLS -D OPENROAD_CLKGATE
 
 # Front end and mapping
