@@ -27,7 +27,7 @@ VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 TESTS :=
 include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk)
 
-.PHONY: all ci lint elab test mutants synth clean $(addprefix run-,$(TESTS))
+.PHONY: all ci lint elab test formal mutants synth clean $(addprefix run-,$(TESTS))
 
 all: lint elab test
 
@@ -131,6 +131,35 @@ synth:
 	@cat $(SYNTH_REPORTS)/timing/wns.txt $(SYNTH_REPORTS)/timing/slack_by_unit.txt
 	@grep -q "^wns max 0" $(SYNTH_REPORTS)/timing/wns.txt || \
 	  { echo "synth: negative setup slack, see $(SYNTH_REPORTS)/timing/"; exit 1; }
+
+# Formal proofs: every dv/formal/<name>.sby runs in $(BUILD)/formal/<name>,
+# up to JOBS at a time. Each proof prints one line with its status, its mode
+# (an unbounded proof, or a bounded one with its depth) and its run time, and
+# the target fails unless every proof passes. A proof still running after
+# FORMAL_TIMEOUT seconds counts as undecided.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 600
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+FORMAL_DEPS := $(wildcard rtl/*.sv dv/formal/*.sv)
+
+formal:
+	@rm -rf $(BUILD)/formal
+	@mkdir -p $(BUILD)/formal
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_PROOFS))) || true
+	@failed=0; for proof in $(FORMAL_PROOFS); do \
+	  line=$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "$$proof ERROR"); echo "$$line"; \
+	  case "$$line" in "$$proof PASS "*) ;; *) failed=$$((failed+1));; esac; done; \
+	echo "$$failed of $(words $(FORMAL_PROOFS)) proofs not passed"; [ $$failed = 0 ]
+
+$(BUILD)/formal/%.result: dv/formal/%.sby $(FORMAL_DEPS)
+	@rm -rf $(BUILD)/formal/$*
+	@cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f $*.sby -d $(abspath $(BUILD))/formal/$* > /dev/null 2>&1 || true
+	@status=$$(awk '{print $$1}' $(BUILD)/formal/$*/status 2>/dev/null); \
+	depth=$$(awk '/^depth/ {print $$2}' dv/formal/$*.sby); \
+	mode=$$(awk '/^mode/ {print $$2}' dv/formal/$*.sby); \
+	if [ "$$mode" = bmc ]; then bound="bounded, depth $$depth"; else bound=unbounded; fi; \
+	secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$*/logfile.txt 2>/dev/null); \
+	echo "$* $${status:-UNDECIDED} $$bound $${secs:-?} s" > $@
 
 clean:
 	rm -rf $(BUILD)

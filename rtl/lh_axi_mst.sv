@@ -449,4 +449,176 @@ module lh_axi_mst
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_count_r != '1);
 `endif
 
+`ifndef SYNTHESIS
+  // Grant order, kept once for the client side, the AW channel and the W
+  // channel, with the beats taken from the clients
+  localparam int SHADOW_DEPTH = 8;
+  localparam int SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  logic [NUM_WR_CLIENTS-1:0] port_grant;
+  logic [CLIENT_W-1:0] port_grant_client;
+  logic [AXI_LEN_W-1:0] port_grant_len;
+  logic [SHADOW_DEPTH-1:0][CLIENT_W-1:0] shadow_client_r;
+  logic [SHADOW_DEPTH-1:0][AXI_LEN_W-1:0] shadow_len_r;
+  logic [SHADOW_W-1:0] shadow_wr_r;
+  logic [SHADOW_W-1:0] shadow_take_r;
+  logic [SHADOW_W-1:0] shadow_aw_r;
+  logic [SHADOW_W-1:0] shadow_bus_r;
+  logic [SHADOW_W:0] shadow_take_count_r;
+  logic [SHADOW_W:0] shadow_aw_count_r;
+  logic [SHADOW_W:0] shadow_bus_count_r;
+  logic [AXI_LEN_W-1:0] take_beat_r;
+  logic [AXI_LEN_W-1:0] bus_beat_r;
+  logic [SHADOW_DEPTH-1:0][AXI_DATA_W-1:0] beat_data_r;
+  logic [SHADOW_W-1:0] beat_wr_r;
+  logic [SHADOW_W-1:0] beat_rd_r;
+  logic [NUM_WR_CLIENTS-1:0] client_take;
+  logic aw_fire;
+  logic w_fire;
+  logic w_bus_last;
+
+  assign port_grant = i_wr_req_valid & o_wr_req_ready;
+  assign client_take = i_w_valid & o_w_ready;
+  assign aw_fire = o_axi_awvalid && i_axi_awready;
+  assign w_fire = o_axi_wvalid && i_axi_wready;
+  assign w_bus_last = w_fire && o_axi_wlast;
+
+  always_comb begin
+    port_grant_client = '0;
+    port_grant_len = '0;
+    for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
+      if (port_grant[client]) begin
+        port_grant_client = CLIENT_W'(client);
+        port_grant_len = i_wr_req[client].len;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_wr_r <= '0;
+      shadow_take_r <= '0;
+      shadow_aw_r <= '0;
+      shadow_bus_r <= '0;
+      shadow_take_count_r <= '0;
+      shadow_aw_count_r <= '0;
+      shadow_bus_count_r <= '0;
+      take_beat_r <= '0;
+      bus_beat_r <= '0;
+      beat_wr_r <= '0;
+      beat_rd_r <= '0;
+    end else begin
+      if (port_grant != '0) begin
+        shadow_client_r[shadow_wr_r] <= port_grant_client;
+        shadow_len_r[shadow_wr_r] <= port_grant_len;
+        shadow_wr_r <= shadow_wr_r + 1'b1;
+      end
+
+      if (client_take != '0) begin
+        beat_data_r[beat_wr_r] <= i_w_data[shadow_client_r[shadow_take_r]];
+        beat_wr_r <= beat_wr_r + 1'b1;
+        take_beat_r <= (take_beat_r == shadow_len_r[shadow_take_r]) ? '0 : take_beat_r + 1'b1;
+        if (take_beat_r == shadow_len_r[shadow_take_r]) shadow_take_r <= shadow_take_r + 1'b1;
+      end
+      shadow_take_count_r <= shadow_take_count_r + (SHADOW_W + 1)'(port_grant != '0) -
+          (SHADOW_W + 1)'(client_take != '0 && take_beat_r == shadow_len_r[shadow_take_r]);
+
+      if (aw_fire) shadow_aw_r <= shadow_aw_r + 1'b1;
+      shadow_aw_count_r <= shadow_aw_count_r + (SHADOW_W + 1)'(port_grant != '0) -
+          (SHADOW_W + 1)'(aw_fire);
+
+      if (w_fire) begin
+        beat_rd_r  <= beat_rd_r + 1'b1;
+        bus_beat_r <= o_axi_wlast ? '0 : bus_beat_r + 1'b1;
+      end
+      if (w_bus_last) shadow_bus_r <= shadow_bus_r + 1'b1;
+      shadow_bus_count_r <= shadow_bus_count_r + (SHADOW_W + 1)'(port_grant != '0) -
+          (SHADOW_W + 1)'(w_bus_last);
+    end
+  end
+
+  // Bursts granted and not yet answered, per client and for the reader
+  logic [NUM_WR_CLIENTS-1:0][WR_COUNT_W:0] unanswered_r;
+  logic [RD_COUNT_W:0] rd_unanswered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unanswered_r <= '0;
+      rd_unanswered_r <= '0;
+    end else begin
+      for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
+        unanswered_r[client] <= unanswered_r[client] + (WR_COUNT_W + 1)'(port_grant[client]) -
+            (WR_COUNT_W + 1)'(o_b_valid[client]);
+      end
+      rd_unanswered_r <= rd_unanswered_r + (RD_COUNT_W + 1)'(i_rd_req_valid && o_rd_req_ready) -
+          (RD_COUNT_W + 1)'(o_r_valid && o_r_last);
+    end
+  end
+
+  // One grant per cycle, and the shadow never overflows
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_req_ready));
+  a_shadow_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    port_grant != '0 |-> shadow_bus_count_r < (SHADOW_W + 1)'(SHADOW_DEPTH));
+
+  // W beats are taken only from the client of the oldest unfinished burst
+  a_take_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    client_take != '0 |-> shadow_take_count_r != '0
+      && client_take == NUM_WR_CLIENTS'(1) << shadow_client_r[shadow_take_r]);
+
+  // AW carries the granted ID and length, in grant order
+  a_aw_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_awvalid |-> shadow_aw_count_r != '0
+      && o_axi_awid == client_id(
+      int'(shadow_client_r[shadow_aw_r])
+  ) && o_axi_awlen == shadow_len_r[shadow_aw_r]);
+
+  // W on the bus: the beats taken, in order, with WLAST exactly on the last
+  // beat of the granted length
+  a_w_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_wvalid |-> shadow_bus_count_r != '0 && beat_rd_r != beat_wr_r
+      && o_axi_wdata == beat_data_r[beat_rd_r]
+      && o_axi_wlast == (bus_beat_r == shadow_len_r[shadow_bus_r]));
+
+  // Responses go to the client of their ID one cycle later, never more
+  // often than its bursts were granted, and all are in once the port is idle
+  for (genvar client = 0; client < NUM_WR_CLIENTS; client++) begin : g_route_checks
+    a_b_route :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_b_valid[client] == $past(
+        i_axi_bvalid && o_axi_bready && i_axi_bid == client_id(client)
+    ));
+    a_b_resp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_b_valid[client] |-> o_b_resp[client] == $past(
+        i_axi_bresp
+    ));
+    a_b_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_b_valid[client] |-> unanswered_r[client] != '0);
+    a_b_all_in :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_outstanding |-> unanswered_r[client] == '0);
+  end
+
+  a_r_route :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_r_valid == $past(
+      i_axi_rvalid && o_axi_rready
+  ));
+  a_r_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_r_valid |-> {o_r_data, o_r_resp, o_r_last} == $past(
+      {i_axi_rdata, i_axi_rresp, i_axi_rlast}
+  ));
+  a_r_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_r_valid && o_r_last |-> rd_unanswered_r != '0);
+  a_r_all_in :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_outstanding |-> rd_unanswered_r == '0);
+`endif
+
 endmodule

@@ -304,4 +304,44 @@ module lh_refdiv_fbuf
   )));
 `endif
 
+`ifndef SYNTHESIS
+  // Ownership: a channel is the writer's until its block is complete and
+  // the engine's from full to release, and a written block is full within
+  // FULL_BOUND cycles
+  localparam int FULL_BOUND = 3;
+
+  logic [NUM_CH-1:0] written_r;
+  logic [NUM_CH-1:0] in_block_r;
+  logic [NUM_CH-1:0][2:0] full_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r   <= '0;
+      in_block_r  <= '0;
+      full_wait_r <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CH; ch++) begin
+        if (i_wr_en && i_wr_ch == CH_W'(ch)) begin
+          in_block_r[ch] <= !i_wr_last;
+          if (i_wr_last) written_r[ch] <= 1'b1;
+        end else if (i_fb_release && i_fb_release_ch == CH_W'(ch)) begin
+          written_r[ch] <= 1'b0;
+        end
+        if (written_r[ch] && !full_r[ch] && full_wait_r[ch] != '1)
+          full_wait_r[ch] <= full_wait_r[ch] + 1'b1;
+        else full_wait_r[ch] <= '0;
+      end
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_owner_checks
+    a_full_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r[ch] |-> written_r[ch]);
+    a_full_not_in_block :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r[ch] |-> !in_block_r[ch]);
+    a_full_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) full_wait_r[ch] <= 3'(FULL_BOUND));
+  end
+`endif
+
 endmodule

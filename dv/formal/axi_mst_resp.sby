@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -DCHECK_RESP lh_pkg.sv lh_fifo.sv lh_axi_mst_skid.sv lh_axi_mst.sv lh_axi_mst_formal.sv --top lh_axi_mst_formal
+prep -top lh_axi_mst_formal
+
+[files]
+../../rtl/lh_pkg.sv
+../../rtl/lh_fifo.sv
+../../rtl/lh_axi_mst_skid.sv
+../../rtl/lh_axi_mst.sv
+lh_axi_mst_formal.sv
