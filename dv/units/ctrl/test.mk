@@ -1,8 +1,8 @@
 # Control unit: register file, contexts, counters and the register header
-tb_ctrl_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f -Idv/units/ctrl dv/units/ctrl/tb_ctrl.sv
-tb_ctrl_map_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f -Idv/units/ctrl \
+tb_ctrl_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f dv/formal/lh_ctrl_ctx_props_bind.sv -Idv/units/ctrl dv/units/ctrl/tb_ctrl.sv
+tb_ctrl_map_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f dv/formal/lh_ctrl_ctx_props_bind.sv -Idv/units/ctrl \
   dv/units/ctrl/tb_ctrl.sv dv/units/ctrl/tb_ctrl_map_only.sv
-tb_ctrl_list_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f -Idv/units/ctrl \
+tb_ctrl_list_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f dv/formal/lh_ctrl_ctx_props_bind.sv -Idv/units/ctrl \
   dv/units/ctrl/tb_ctrl.sv dv/units/ctrl/tb_ctrl_list_only.sv
 
 TESTS += ctrl_regs ctrl_frames ctrl_events ctrl_reset ctrl_random ctrl_frames_map_only \
