@@ -5,6 +5,9 @@
 // of a symbol into a free bank, or turns the symbol into a token when both
 // banks are taken. Finished symbols and tokens are announced in order, and
 // every abort is acknowledged after the last entry announced before it.
+// Frame ends are reported when channel 0 accepts the beat that holds the
+// last sample, so an abort is judged by port cycles and not by where the
+// frame boundary falls in the beat.
 module lh_ingest
   import lh_pkg::*;
 (
@@ -25,13 +28,14 @@ module lh_ingest
     input logic                                         i_ctx_free,
     input logic     [          CTX_W-1:0]               i_ctx_next,
 
-    output logic             o_frame_start,
-    output logic             o_frame_end,
-    output logic [CTX_W-1:0] o_frame_end_ctx,
-    output logic             o_frame_skipped,
-    output logic             o_running,
-    output logic             o_sym_framed,
-    output logic             o_sym_skipped,
+    output logic                   o_frame_start,
+    output logic                   o_frame_end,
+    output logic [      CTX_W-1:0] o_frame_end_ctx,
+    output logic                   o_frame_skipped,
+    output logic [RUN_FRAME_W-1:0] o_skip_frame,
+    output logic                   o_running,
+    output logic                   o_sym_framed,
+    output logic                   o_sym_skipped,
 
     output logic         o_sym_valid,
     input  logic         i_sym_ready,
@@ -222,15 +226,29 @@ module lh_ingest
   logic grab_bank;
   logic cur_has_bank;
   logic cur_bank;
+  logic abort_now;
+  logic abort_hold;
+  logic abort_queue;
+  logic finish_r;
+  logic end_sent_r;
+  logic end_ahead;
   logic abort_frame;
   logic abort_partial;
   logic [CP_IDX_W:0] cp_idx_inc;
   logic [CP_IDX_W-1:0] cp_idx_wrap;
 
+  // Abort against a reported frame end
+  // Once the end of a frame has been reported, the rest of its samples are
+  // already inside the block, so an abort lets them finish the frame and only
+  // stops the next one from starting. Control has closed the frame by then
+  // and will not flag it aborted.
+  assign abort_now  = i_abort && !end_sent_r;
+  assign abort_hold = i_abort && end_sent_r;
+
   // Samples that belong to the run
   always_comb begin
     run_sample = 1'b0;
-    if (sample_valid && !i_abort) begin
+    if (sample_valid && !abort_now) begin
       case (state_r)
         ST_ARMED:  run_sample = sample_marked && (run_offset_r == '0);
         ST_OFFSET: run_sample = (offset_left_r == '0);
@@ -241,7 +259,7 @@ module lh_ingest
   end
 
   // Frame, symbol and prefix position
-  assign take = run_sample && (frame_open_r || i_enable);
+  assign take = run_sample && (frame_open_r || (i_enable && !finish_r));
   assign frame_start = take && !frame_open_r;
   assign has_ctx = frame_start ? i_ctx_free : frame_has_ctx_r;
   assign last_sym = frame_start ? SYM_W'(flen_symbols(i_next_flen) - 1) : frame_last_sym_r;
@@ -259,15 +277,16 @@ module lh_ingest
   assign cur_bank = first_useful ? grab_bank : sym_bank_r;
 
   // Abort of a frame with a context
-  assign abort_frame = i_abort && frame_open_r && frame_has_ctx_r;
+  assign abort_frame = abort_now && frame_open_r && frame_has_ctx_r;
   assign abort_partial = abort_frame && sym_active_r;
+  assign abort_queue = abort_now || ((abort_hold || finish_r) && frame_done);
 
   assign cp_idx_inc = {1'b0, cp_next_idx_r} + 1'b1;
   assign cp_idx_wrap = (cp_idx_inc >= run_cp_count_r) ? '0 : cp_idx_inc[CP_IDX_W-1:0];
 
   always_comb begin
     state_nxt = state_r;
-    if (i_abort) begin
+    if (abort_now) begin
       state_nxt = ST_IDLE;
     end else begin
       case (state_r)
@@ -281,7 +300,8 @@ module lh_ingest
           else if (sample_valid && offset_left_r == '0) state_nxt = ST_RUN;
         end
         default: begin
-          if (!i_enable && (frame_done || !frame_open_r)) state_nxt = ST_IDLE;
+          if ((!i_enable || abort_hold || finish_r) && (frame_done || !frame_open_r))
+            state_nxt = ST_IDLE;
         end
       endcase
     end
@@ -330,7 +350,7 @@ module lh_ingest
         frame_ctx_r <= i_ctx_next;
         frame_num_r <= frame_num_r + 1'b1;
         frame_last_sym_r <= last_sym;
-      end else if (frame_done || i_abort) begin
+      end else if (frame_done || abort_now) begin
         frame_open_r <= 1'b0;
       end
 
@@ -351,7 +371,40 @@ module lh_ingest
         cp_next_idx_r <= cp_idx_wrap;
       end
 
-      if (i_abort) sym_active_r <= 1'b0;
+      if (abort_now) sym_active_r <= 1'b0;
+    end
+  end
+
+  // Frame end seen at the port
+  // The beat that channel 0 accepts now follows the samples still in its skew
+  // FIFO and in the join register. In the useful part of the last symbol we
+  // compare what is left of the frame with that backlog.
+  localparam int LEFT_W = BIN_W + 2;
+
+  logic [LEFT_W-1:0] frame_left;
+  logic [LEFT_W-1:0] backlog;
+  logic [LEFT_W-1:0] beyond;
+  logic in_last_useful;
+
+  assign frame_left = LEFT_W'(FFT_N) - LEFT_W'(useful_idx_r);
+  assign backlog = LEFT_W'({skew_count[0], 1'b0}) +
+      LEFT_W'(beat_valid_r ? (beat_half_r ? 2'd1 : 2'd2) : 2'd0);
+  assign beyond = frame_left - backlog;
+  assign in_last_useful = (state_r == ST_RUN) && frame_open_r && frame_has_ctx_r &&
+      (sym_r == frame_last_sym_r) && (cp_left_r == '0);
+  assign end_ahead = ch0_accept && !i_abort && !end_sent_r && in_last_useful &&
+      (beyond == LEFT_W'(1) || beyond == LEFT_W'(2));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_sent_r <= 1'b0;
+      finish_r   <= 1'b0;
+    end else begin
+      if (frame_done || abort_now) end_sent_r <= 1'b0;
+      else if (end_ahead) end_sent_r <= 1'b1;
+
+      if (frame_done || abort_now) finish_r <= 1'b0;
+      else if (abort_hold) finish_r <= 1'b1;
     end
   end
 
@@ -378,7 +431,8 @@ module lh_ingest
   assign o_running = (state_r != ST_IDLE);
   assign o_frame_start = frame_start;
   assign o_frame_skipped = frame_start && !i_ctx_free;
-  assign o_frame_end = frame_done && has_ctx;
+  assign o_skip_frame = frame_num_r + 1'b1;
+  assign o_frame_end = end_ahead;
   assign o_frame_end_ctx = frame_ctx_r;
   assign o_sym_framed = first_useful && has_ctx;
   assign o_sym_skipped = first_useful && !has_ctx;
@@ -416,7 +470,7 @@ module lh_ingest
       .i_rst_n      (i_rst_n),
       .i_token      (last_useful && has_ctx && !cur_has_bank),
       .i_data       (last_useful && has_ctx && cur_has_bank),
-      .i_abort      (i_abort),
+      .i_abort      (abort_queue),
       .i_abort_frame(abort_frame),
       .i_partial    (abort_partial),
       .i_ctx        (frame_ctx_r),
@@ -483,6 +537,14 @@ module lh_ingest
 
   a_framed_or_skipped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_sym_framed && o_sym_skipped));
+
+  a_end_before_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (frame_done && has_ctx) |-> end_sent_r)
+  else $error("lh_ingest: last sample of a frame before its end was reported");
+
+  a_end_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish_r |-> (end_sent_r && frame_open_r))
+  else $error("lh_ingest: abort waits for a frame that is not open");
 
   a_run_frame_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_open_r |-> (state_r == ST_RUN))

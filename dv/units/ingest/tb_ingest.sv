@@ -279,6 +279,7 @@ module tb_ingest;
   int ack_ready_cycles = 0;
   int stat_acks = 0;
   longint frame_end_edge = -1;
+  bit ch0_took;
 
   // Entries must leave promptly: two symbols after a symbol was framed its
   // entry has long been ready, so the queue may not sit idle on it.
@@ -325,6 +326,20 @@ module tb_ingest;
     result = 2 * accepted[0];
     for (int ch = 1; ch < NUM_CH; ch++) if (2 * accepted[ch] < result) result = 2 * accepted[ch];
     return result;
+  endfunction
+
+  // Joined sample number of the last useful sample of a frame
+  function automatic longint frame_last_sample(int fi);
+    return useful_start(frames[fi].first_sym + frames[fi].length - 1) + FFT_N - 1;
+  endfunction
+
+  // The framer stops once the last sample has passed the skew FIFOs and the
+  // join, which takes at most a full FIFO of beats after the frame end
+  localparam int STOP_BOUND = 2 * 8 * 5 + 8;
+
+  function automatic bit stop_after_end(int fi);
+    return frames[fi].ended && frame_end_edge < cyc - 1 && cyc - frame_end_edge <= STOP_BOUND &&
+        min_accepted_samples() > frame_last_sample(fi);
   endfunction
 
   function automatic int frame_symbols(lh_flen_e flen);
@@ -674,6 +689,7 @@ module tb_ingest;
         model_state = M_WAIT;
         marker_pending = 1'b1;
       end
+      ch0_took = rx_tvalid[0] && rx_tready[0];
       for (int ch = 0; ch < NUM_CH; ch++) begin
         if (rx_tvalid[ch] && rx_tready[ch]) begin
           if (chan_base[ch] < 0) chan_base[ch] = rx_beat[ch];
@@ -698,7 +714,17 @@ module tb_ingest;
         if (fi < 0 || !frames[fi].has_ctx || frames[fi].framed != frames[fi].length || frames[fi].ended)
           fail("unexpected frame end");
         else if (int'(frame_end_ctx) != frames[fi].ctx) fail("frame end context wrong");
-        else frames[fi].ended = 1'b1;
+        else begin
+          frames[fi].ended = 1'b1;
+          if (!ch0_took || frame_last_sample(fi) / 2 != accepted[0] - 1)
+            fail($sformatf(
+                 "frame end with channel 0 at beat %0d, the last sample is in beat %0d",
+                 accepted[0] - 1,
+                 frame_last_sample(
+                     fi
+                 ) / 2
+                 ));
+        end
         frame_end_edge = cyc;
       end
 
@@ -717,7 +743,7 @@ module tb_ingest;
         if (fi >= 0) begin
           if (frames[fi].framed + frames[fi].skipped != frames[fi].length)
             fail("framer stopped inside a frame");
-          if (frames[fi].has_ctx && frame_end_edge != cyc - 1)
+          if (frames[fi].has_ctx && !stop_after_end(fi))
             fail("framer did not stop right after the last sample of the frame");
         end
         model_state = M_IDLE;
@@ -895,13 +921,24 @@ module tb_ingest;
     wait_idle();
   endtask
 
+  // A frame whose end was already reported finishes with the samples that
+  // are on their way, and then the framer stops
   task automatic pulse_abort();
+    int fi;
+    bit finishing;
     abort  <= 1'b1;
     enable <= 1'b0;
     @(posedge clk);
     abort <= 1'b0;
+    fi = current_frame();
+    finishing = fi >= 0 && frames[fi].has_ctx && frames[fi].ended && !frames[fi].aborted;
     @(posedge clk);
-    if (running) fail("framer still running after abort");
+    if (finishing) begin
+      repeat (STOP_BOUND) if (running) @(posedge clk);
+      if (!stop_after_end(fi)) fail("framer did not stop after the frame it finished");
+    end else if (running) begin
+      fail("framer still running after abort");
+    end
   endtask
 
   // Wait until every context frame is closed and every bank released

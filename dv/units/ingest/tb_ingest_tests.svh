@@ -451,6 +451,54 @@ task automatic clean_frame(int offset);
          ));
 endtask
 
+// Abort timed on the beat that holds the first sample of the second frame,
+// as control would deliver an APB write made in the cycle channel 0 accepts
+// it (one cycle later) or one cycle earlier. A later abort leaves the first
+// frame whole and starts no frame, and an earlier one aborts the first frame,
+// wherever the boundary lies in the beat.
+task automatic abort_at_boundary(int offset, bit mid_beat, bit early);
+  int fi;
+  int runs_before;
+  longint next_sym;
+  longint next_first_sample;
+  longint beat;
+  string name;
+  name = $sformatf("boundary case (offset %0d, %0s)", offset, early ? "early" : "on time");
+  arm(offset, FLEN_128);
+  wait_symbol(0, 127);
+  fi = frames.size() - 1;
+  next_sym = frames[fi].first_sym + frames[fi].length;
+  next_first_sample = useful_start(next_sym) - run_cp[next_sym%run_cp_count];
+  if ((next_first_sample % 2 == 1) != mid_beat)
+    fail($sformatf("%s: the boundary is not where the case needs it", name));
+  beat = next_first_sample / 2;
+  if (accepted[0] > beat) fail($sformatf("%s: the beat came before the abort could", name));
+  forever begin
+    @(posedge clk);
+    #1;
+    if (early) begin
+      if (rx_tvalid[0] && rx_tready[0] && rx_beat[0] - chan_base[0] == beat) break;
+    end else if (accepted[0] > beat) begin
+      break;
+    end
+  end
+  runs_before = frames_in_run;
+  abort = 1'b1;
+  enable = 1'b0;
+  @(posedge clk);
+  #1;
+  abort = 1'b0;
+  drain();
+  if (frames_in_run != runs_before) fail($sformatf("%s: a frame started on the abort", name));
+  if (early) begin
+    if (!frames[fi].aborted || frames[fi].ended)
+      fail($sformatf("%s: the first frame was not aborted", name));
+  end else if (frames[fi].aborted || !frames[fi].ended || frames[fi].announced != frames[fi].length) begin
+    fail($sformatf("%s: the first frame did not complete", name));
+  end
+  clean_frame(3);
+endtask
+
 // Abort in each framer state, each followed by a clean frame. The
 // acknowledgement checks run in the monitor.
 task automatic test_abort_cases();
@@ -543,8 +591,13 @@ task automatic test_abort_cases();
     fail($sformatf("token case: %0d tokens before the abort entry", frames[fi].tokens));
   clean_frame(9);
 
-  if (stat_aborts != 5) fail($sformatf("%0d aborts seen, expected 5", stat_aborts));
-  if (stat_acks < 4) fail($sformatf("%0d acknowledgements for 4 separate aborts", stat_acks));
+  // Frame boundary inside a beat and between two beats
+  abort_at_boundary(7, 1'b1, 1'b0);
+  abort_at_boundary(7, 1'b1, 1'b1);
+  abort_at_boundary(12, 1'b0, 1'b0);
+
+  if (stat_aborts != 8) fail($sformatf("%0d aborts seen, expected 8", stat_aborts));
+  if (stat_acks < 7) fail($sformatf("%0d acknowledgements for 7 separate aborts", stat_acks));
 endtask
 
 task automatic run_test(string name);
