@@ -387,8 +387,8 @@ module lh_ingest
   logic in_last_useful;
 
   assign frame_left = LEFT_W'(FFT_N) - LEFT_W'(useful_idx_r);
-  assign backlog = LEFT_W'({skew_count[0], 1'b0}) +
-      LEFT_W'(beat_valid_r ? (beat_half_r ? 2'd1 : 2'd2) : 2'd0);
+  assign backlog = LEFT_W'({skew_count[0], 1'b0}) + LEFT_W'(beat_valid_r) +
+      LEFT_W'(beat_valid_r && !beat_half_r);
   assign beyond = frame_left - backlog;
   assign in_last_useful = (state_r == ST_RUN) && frame_open_r && frame_has_ctx_r &&
       (sym_r == frame_last_sym_r) && (cp_left_r == '0);
