@@ -227,7 +227,10 @@ when they are full. Reference frames are numbered like received frames. When
 frame after the marker. Later frames pair in order (skipped received frames
 included), and within a frame reference symbol ``k`` belongs to received
 symbol ``k``. The mapper may run ahead of the air, so a reference that arrives
-before the marker is kept.
+before the marker is kept. The reference symbols of a skipped received frame
+are accepted and discarded as they arrive, and those stored before the frame
+was skipped are discarded once the symbols ahead of them have been used, so a
+skipped frame does not hold the mapper.
 
 Reference beats are accepted and discarded while ``ENABLE`` is clear, the
 framer is idle, and no framed symbol still waits for its reference, and also

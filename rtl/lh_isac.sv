@@ -95,6 +95,7 @@ module lh_isac
   logic frame_end;
   logic [CTX_W-1:0] frame_end_ctx;
   logic frame_skipped;
+  logic [RUN_FRAME_W-1:0] skip_frame;
   logic framer_running;
   logic sym_framed;
   logic sym_skipped;
@@ -316,6 +317,7 @@ module lh_isac
       .o_frame_end      (frame_end),
       .o_frame_end_ctx  (frame_end_ctx),
       .o_frame_skipped  (frame_skipped),
+      .o_skip_frame     (skip_frame),
       .o_running        (framer_running),
       .o_sym_framed     (sym_framed),
       .o_sym_skipped    (sym_skipped),
@@ -391,6 +393,8 @@ module lh_isac
       .i_enable        (enable),
       .i_abort         (abort),
       .i_framer_running(framer_running || sym_valid || xform_busy),
+      .i_skip_valid    (frame_skipped),
+      .i_skip_frame    (skip_frame),
       .i_need_valid    (need_valid),
       .i_need_frame    (need_frame),
       .i_need_sym      (need_sym),

@@ -19,6 +19,9 @@ module lh_refdiv
     input logic i_abort,
     input logic i_framer_running,
 
+    input logic                   i_skip_valid,
+    input logic [RUN_FRAME_W-1:0] i_skip_frame,
+
     input  logic                   i_need_valid,
     input  logic [RUN_FRAME_W-1:0] i_need_frame,
     input  logic [      SYM_W-1:0] i_need_sym,
@@ -94,6 +97,8 @@ module lh_refdiv
       .i_enable        (i_enable),
       .i_abort         (i_abort),
       .i_framer_running(i_framer_running),
+      .i_skip_valid    (i_skip_valid),
+      .i_skip_frame    (i_skip_frame),
       .i_need_valid    (i_need_valid),
       .i_need_frame    (i_need_frame),
       .i_need_sym      (i_need_sym),

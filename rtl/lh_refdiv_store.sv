@@ -3,6 +3,9 @@
 // Each slot remembers the run frame and symbol of its packet, and the oldest
 // untaken slot is compared with the symbol the scheduler needs to answer
 // ready, lost or drop. A taken slot stays busy until the datapath frees it.
+// Packets of received frames that the framer skipped are checked and dropped
+// without a slot, and slots that a frame filled before it was skipped are
+// freed when they reach the head.
 module lh_refdiv_store
   import lh_pkg::*;
 #(
@@ -24,6 +27,9 @@ module lh_refdiv_store
     input logic i_enable,
     input logic i_abort,
     input logic i_framer_running,
+
+    input logic                   i_skip_valid,
+    input logic [RUN_FRAME_W-1:0] i_skip_frame,
 
     input  logic                   i_need_valid,
     input  logic [RUN_FRAME_W-1:0] i_need_frame,
@@ -101,7 +107,19 @@ module lh_refdiv_store
   logic level_err_r, level_err_nxt;
   logic live_r, live_nxt;
   logic error_r, error_nxt;
+  logic discard_r, discard_nxt;
   logic enable_r;
+
+  // Skipped received frames, one run of consecutive frame numbers
+  logic skip_valid_r;
+  logic [RUN_FRAME_W-1:0] skip_first_r;
+  logic [RUN_FRAME_W-1:0] skip_last_r;
+  logic [SLOTS-1:0] slot_dead_r, slot_dead_nxt;
+
+  function automatic logic frame_skipped(input logic [RUN_FRAME_W-1:0] frame);
+    return skip_valid_r && (RUN_FRAME_W'(frame - skip_first_r) <=
+                            RUN_FRAME_W'(skip_last_r - skip_first_r));
+  endfunction
 
   logic [31:0] low_half_r;
   logic wr_en_r;
@@ -123,6 +141,9 @@ module lh_refdiv_store
   logic [31:0] beat_clean;
   logic beat_level_err;
   logic beat_live;
+  logic packet_start;
+  logic [RUN_FRAME_W-1:0] packet_frame;
+  logic beat_discard;
 
   assign enable_rise = i_enable && !enable_r;
 
@@ -155,6 +176,9 @@ module lh_refdiv_store
   assign beat_clean = {clean_subcarrier(sc_high), clean_subcarrier(sc_low)};
   assign beat_level_err = level_error(sc_low) || level_error(sc_high);
   assign beat_live = (beat_clean[15:0] != '0) || (beat_clean[31:16] != '0);
+  assign packet_start = !in_packet_r || i_ref_tuser;
+  assign packet_frame = i_ref_tuser ? (started_r ? cur_frame_r + 1'b1 : '0) : cur_frame_r;
+  assign beat_discard = packet_start ? frame_skipped(packet_frame) : discard_r;
 
   // Pairing with the scheduler
   logic head_ready;
@@ -207,9 +231,18 @@ module lh_refdiv_store
     cur_sym_nxt = cur_sym_r;
     level_err_nxt = level_err_r;
     live_nxt = live_r;
+    discard_nxt = discard_r;
+    slot_dead_nxt = slot_dead_r;
     error_nxt = 1'b0;
-    packet_end = 1'b0;
-    packet_good = 1'b0;
+
+    // Slots of a frame that is skipped now
+    if (i_skip_valid) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_frame_r[slot] == i_skip_frame) slot_dead_nxt[slot] = 1'b1;
+      end
+    end
+    packet_end   = 1'b0;
+    packet_good  = 1'b0;
     start_packet = 1'b0;
 
     // Datapath done with a slot
@@ -219,7 +252,8 @@ module lh_refdiv_store
     if (i_ref_take) begin
       state_nxt[head_ptr_r] = SLOT_TAKEN;
       head_ptr_nxt = head_ptr_r + 1'b1;
-    end else if (i_need_valid && head_ready && head_order == POS_BEFORE) begin
+    end else if (head_ready && ((i_need_valid && head_order == POS_BEFORE) ||
+                                slot_dead_r[head_ptr_r])) begin
       state_nxt[head_ptr_r] = SLOT_FREE;
       head_ptr_nxt = head_ptr_r + 1'b1;
     end
@@ -246,17 +280,21 @@ module lh_refdiv_store
         error_nxt = 1'b1;
       end
 
-      start_packet = !in_packet_r || i_ref_tuser;
+      start_packet = packet_start;
       if (start_packet) begin
         if (i_ref_tuser) begin
-          cur_frame_nxt = started_r ? cur_frame_r + 1'b1 : '0;
+          cur_frame_nxt = packet_frame;
           cur_sym_nxt   = '0;
         end else begin
           cur_sym_nxt = cur_sym_r + 1'b1;
         end
-        state_nxt[fill_ptr_r] = SLOT_FILLING;
-        slot_frame_nxt[fill_ptr_r] = cur_frame_nxt;
-        slot_sym_nxt[fill_ptr_r] = cur_sym_nxt;
+        if (!beat_discard) begin
+          state_nxt[fill_ptr_r] = SLOT_FILLING;
+          slot_frame_nxt[fill_ptr_r] = cur_frame_nxt;
+          slot_sym_nxt[fill_ptr_r] = cur_sym_nxt;
+          slot_dead_nxt[fill_ptr_r] = i_skip_valid && (cur_frame_nxt == i_skip_frame);
+        end
+        discard_nxt = beat_discard;
         armed_nxt = 1'b0;
         started_nxt = 1'b1;
         in_packet_nxt = 1'b1;
@@ -273,12 +311,15 @@ module lh_refdiv_store
         packet_good = i_ref_tlast && beat_index == BEAT_CNT_W'(FFT_N / 2 - 1);
       end
 
+      // A dropped packet never took its slot, which stays free
       if (packet_end) begin
         in_packet_nxt = 1'b0;
         if (packet_good) begin
-          state_nxt[fill_ptr_r] = SLOT_READY;
-          slot_live_nxt[fill_ptr_r] = live_nxt;
-          fill_ptr_nxt = fill_ptr_r + 1'b1;
+          if (!beat_discard) begin
+            state_nxt[fill_ptr_r] = SLOT_READY;
+            slot_live_nxt[fill_ptr_r] = live_nxt;
+            fill_ptr_nxt = fill_ptr_r + 1'b1;
+          end
           if (level_err_nxt) error_nxt = 1'b1;
         end else begin
           state_nxt[fill_ptr_r] = SLOT_FREE;
@@ -302,6 +343,7 @@ module lh_refdiv_store
       level_err_r <= 1'b0;
       live_r <= 1'b0;
       error_r <= 1'b0;
+      discard_r <= 1'b0;
       enable_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
@@ -316,8 +358,32 @@ module lh_refdiv_store
       level_err_r <= level_err_nxt;
       live_r <= live_nxt;
       error_r <= error_nxt;
+      discard_r <= discard_nxt;
       enable_r <= i_enable;
     end
+  end
+
+  // Skipped frames are forgotten once the stream has passed them, because run
+  // frame numbers wrap, and when a new run numbers its frames from 0 again
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_valid_r <= 1'b0;
+      skip_first_r <= '0;
+      skip_last_r  <= '0;
+    end else if (i_skip_valid) begin
+      skip_valid_r <= 1'b1;
+      skip_last_r  <= i_skip_frame;
+      if (!skip_valid_r || i_skip_frame != skip_last_r + 1'b1) skip_first_r <= i_skip_frame;
+    end else if (flush) begin
+      if (enable_rise || i_abort) skip_valid_r <= 1'b0;
+    end else if (accept && storing_beat && i_ref_tuser && packet_frame == skip_last_r + 1'b1) begin
+      skip_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slot_dead_r <= '0;
+    else slot_dead_r <= slot_dead_nxt;
   end
 
   // Slot tags are only read while the slot holds a packet
@@ -334,7 +400,7 @@ module lh_refdiv_store
     if (!i_rst_n) begin
       wr_en_r <= 1'b0;
     end else begin
-      wr_en_r <= accept && storing_beat && beat_index[0];
+      wr_en_r <= accept && storing_beat && !beat_discard && beat_index[0];
     end
   end
 
@@ -398,6 +464,13 @@ module lh_refdiv_store
   a_start_on_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && storing_beat && !in_packet_r |-> state_r[fill_ptr_r] == SLOT_FREE);
+  a_discard_keeps_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_packet_r && discard_r |-> state_r[fill_ptr_r] == SLOT_FREE);
+  a_ready_not_skipped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_ready |-> !frame_skipped(
+      i_need_frame
+  ));
 `endif
 
 endmodule

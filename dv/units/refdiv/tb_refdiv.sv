@@ -37,6 +37,8 @@ module tb_refdiv;
   logic enable;
   logic abort;
   logic framer_running;
+  logic skip_valid;
+  logic [RUN_FRAME_W-1:0] skip_frame;
   logic need_valid;
   logic [RUN_FRAME_W-1:0] need_frame;
   logic [SYM_W-1:0] need_sym;
@@ -77,6 +79,8 @@ module tb_refdiv;
       .i_enable        (enable),
       .i_abort         (abort),
       .i_framer_running(framer_running),
+      .i_skip_valid    (skip_valid),
+      .i_skip_frame    (skip_frame),
       .i_need_valid    (need_valid),
       .i_need_frame    (need_frame),
       .i_need_sym      (need_sym),
@@ -685,6 +689,8 @@ module tb_refdiv;
     enable = 1'b0;
     abort = 1'b0;
     framer_running = 1'b0;
+    skip_valid = 1'b0;
+    skip_frame = '0;
     need_valid = 1'b0;
     need_frame = '0;
     need_sym = '0;
@@ -940,6 +946,85 @@ module tb_refdiv;
     check_error_count("pairing");
   endtask
 
+  // The framer skips a received frame, as it does when no context is free
+  task automatic skip(int frame);
+    @(negedge clk);
+    skip_valid = 1'b1;
+    skip_frame = RUN_FRAME_W'(frame);
+    @(negedge clk);
+    skip_valid = 1'b0;
+  endtask
+
+  // Nothing is needed while the mapper sends, so a wait means the store holds it
+  task automatic expect_mapper_free(string where);
+    fork
+      wait_mapper_idle();
+      begin
+        repeat (12 * BEATS * 4) @(negedge clk);
+        fail($sformatf("%s: mapper held by the references of a skipped frame", where));
+      end
+    join_any
+    disable fork;
+  endtask
+
+  task automatic test_skip();
+    RefPacket p[$];
+    RefPacket q[$];
+    start_run();
+    framer_running = 1'b1;
+    run_frame(0, 2, 0, 0);
+
+    // Frame 1 is skipped after its first reference is stored. Its other
+    // seven pass without a slot, and frame 2 pairs behind them.
+    push_packet(mixed_packet(1, 0, 1'b1, 0));
+    wait_mapper_idle();
+    skip(1);
+    for (int s = 1; s < 8; s++) push_packet(mixed_packet(1, s, 1'b0, 0));
+    for (int s = 0; s < 3; s++) begin
+      p.push_back(mixed_packet(2, s, s == 0, 0));
+      push_packet(p[s]);
+    end
+    expect_mapper_free("skip after the first reference");
+    for (int s = 0; s < 3; s++) expect_symbol(2, s, 1, p[s], 1'b1);
+
+    // Frames 4 and 5 are skipped while their first references wait behind
+    // two of frame 3 in a full store. The mapper waits for a slot until frame
+    // 3 is taken, and frame 6 then pairs.
+    p.delete();
+    for (int s = 0; s < 2; s++) begin
+      p.push_back(mixed_packet(3, s, s == 0, 0));
+      push_packet(p[s]);
+    end
+    for (int s = 0; s < 2; s++) push_packet(mixed_packet(4, s, s == 0, 0));
+    wait_mapper_idle();
+    skip(4);
+    skip(5);
+    for (int s = 2; s < 6; s++) push_packet(mixed_packet(4, s, 1'b0, 0));
+    for (int s = 0; s < 5; s++) push_packet(mixed_packet(5, s, s == 0, 0));
+    for (int s = 0; s < 2; s++) begin
+      q.push_back(mixed_packet(6, s, s == 0, 0));
+      push_packet(q[s]);
+    end
+    repeat (4 * BEATS * 2) @(negedge clk);
+    if (!mapper_busy) fail("mapper not held while frame 3 fills the store");
+    for (int s = 0; s < 2; s++) expect_symbol(3, s, 2, p[s], 1'b1);
+    expect_mapper_free("skip behind a stored frame");
+    for (int s = 0; s < 2; s++) expect_symbol(6, s, 0, q[s], 1'b1);
+
+    // The skip is forgotten once the stream has passed it, so frames 4 and 5
+    // of the next lap of frame numbers pair again
+    stall_pct = 0;
+    gap_pct   = 0;
+    for (int frame = 7; frame < (1 << RUN_FRAME_W) + 6; frame++) begin
+      RefPacket r = mixed_packet(frame, 0, 1'b1, 0);
+      push_packet(r);
+      expect_symbol(frame, 0, 0, r, 1'b1);
+    end
+    drain();
+    wait_mapper_idle();
+    check_error_count("skip");
+  endtask
+
   task automatic test_wrap();
     // Run frame numbers wrap at 2**RUN_FRAME_W
     stall_pct = 0;
@@ -1083,6 +1168,7 @@ module tb_refdiv;
       "table": test_table();
       "pairing": test_pairing();
       "wrap": test_wrap();
+      "skip": test_skip();
       "reset": test_reset();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test));

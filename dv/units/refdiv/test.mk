@@ -8,6 +8,11 @@ TESTS += refdiv_pairing
 refdiv_pairing_TOP := tb_refdiv
 refdiv_pairing_ARGS := +test=pairing
 
+TESTS += refdiv_skip
+refdiv_skip_TOP := tb_refdiv
+refdiv_skip_ARGS := +test=skip
+refdiv_skip_SEED := 3
+
 TESTS += refdiv_reset
 refdiv_reset_TOP := tb_refdiv
 refdiv_reset_ARGS := +test=reset
