@@ -1,7 +1,12 @@
 // Top-level testbench of lh_isac with the radio, mapper, memory and APB models
-module tb_isac;
+module tb_isac #(
+    parameter bit CFAR_EN = 1'b1,
+    parameter bit MAP_EXPORT_EN = 1'b1
+);
   import lh_pkg::*;
   import lh_dv_pkg::*;
+
+`include "lh_cfar_model.svh"
 
   localparam real CLOCK_HZ = 307.2e6;
   localparam logic [ADDR_W-1:0] CT_BASE = 40'h01_2000_0000;
@@ -18,6 +23,27 @@ module tb_isac;
   localparam int PEAK_RADIUS = 1;
   localparam int STATUS_POLL_CYCLES = 200;
   localparam int REPORT_LIMIT = 8;
+  localparam longint LATENCY_SLACK = 8;
+  localparam logic [31:0] FLAG_VALID = 32'h1;
+  localparam logic [31:0] FLAG_ABORTED = 32'h2;
+  localparam logic [31:0] FLAG_AXI_ERROR = 32'h4;
+  localparam logic [31:0] FLAG_HEADERS_ONLY = 32'h8;
+  localparam logic [31:0] FLAG_OVERFLOW = 32'h10;
+
+  // Detector settings after reset
+  localparam lh_cfar_cfg_t CFAR_RESET = '{
+      os_mode: 1'b0,
+      k: CFAR_K_RESET,
+      guard_r: 2'd2,
+      train_r: 3'd4,
+      guard_d: 3'd4,
+      train_d: 4'd8,
+      alpha_r: ALPHA_R_RESET,
+      alpha_d: ALPHA_D_RESET,
+      min_range: 8'd0,
+      max_range: 8'd255,
+      det_cap: DET_CAP_RESET
+  };
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -255,8 +281,8 @@ module tb_isac;
   );
 
   lh_isac #(
-      .CFAR_EN      (1'b0),
-      .MAP_EXPORT_EN(1'b1)
+      .CFAR_EN      (CFAR_EN),
+      .MAP_EXPORT_EN(MAP_EXPORT_EN)
   ) dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -358,6 +384,24 @@ module tb_isac;
     longint header_cycle = -1;
     int check_targets[$] = '{0, 1, 2};
     real unfiltered[int];
+
+    // Detection list
+    lh_cfar_cfg_t cfar = CFAR_RESET;
+    lh_cfar_model::det_t list_expected[$];
+    longint first_channel_cycle = -1;
+    longint last_beat = -1;
+    longint channel_cycle[NUM_CH] = '{default: -1};
+    bit list_vs_tlm = 1'b0;
+    bit map_done = 1'b0;
+    bit list_done = 1'b0;
+    longint list_cycle = -1;
+    longint last_sample_cycle = -1;
+    logic [15:0][31:0] map_words;
+    logic [15:0][31:0] list_words;
+    logic [15:0][31:0] list_opening;
+    logic [AXI_DATA_W-1:0] list_entries[int];
+    logic [31:0] dut_cells[];
+    int entries_found = -1;
   endclass
 
   // One write burst as seen on the port, with its data
@@ -372,13 +416,16 @@ module tb_isac;
     int rows_pending;
   endclass
 
-  // A map header written with VALID set
-  typedef struct {
+  // A map or list header written with VALID set
+  class header_event;
+    bit is_list;
     int ctx;
     logic [15:0][31:0] words;
+    logic [15:0][31:0] opening;
     int row_words;
+    logic [AXI_DATA_W-1:0] entries[int];
     longint b_cycle;
-  } header_event_t;
+  endclass
 
   frame_rec frames[$];
 
@@ -392,7 +439,9 @@ module tb_isac;
   int model_drops[$];
   int model_bad_levels[$];
   int model_bad_bin = 300;
-  mailbox #(header_event_t) header_events = new();
+  lh_cfar_cfg_t model_cfar = CFAR_RESET;
+  bit model_list_vs_tlm = 1'b0;
+  mailbox #(header_event) header_events = new();
 
   // Region bookkeeping per context, from the headers as written
   typedef enum int {
@@ -405,6 +454,17 @@ module tb_isac;
   int ctx_rows_pending[NUM_CTX];
   bit ctx_row_written[NUM_CTX][int];
   logic [15:0][31:0] ctx_header[NUM_CTX];
+  logic [15:0][31:0] ctx_opening[NUM_CTX];
+
+  // List bookkeeping per context, from the list writes as seen on the bus
+  ctx_state_e list_state[NUM_CTX];
+  int list_pending[NUM_CTX];
+  int list_next_entry[NUM_CTX];
+  int list_cap[NUM_CTX];
+  logic [15:0][31:0] list_header[NUM_CTX];
+  logic [15:0][31:0] list_opening[NUM_CTX];
+  logic [AXI_DATA_W-1:0] list_entries[NUM_CTX][int];
+  int list_writes = 0;
   logic [NUM_CTX-1:0] live_mask = '0;
   logic [31:0] status_word = '0;
   longint status_cycle = -1;
@@ -497,6 +557,15 @@ module tb_isac;
     return int'((addr - MAP_BASE) / MAP_CTX_STRIDE);
   endfunction
 
+  function automatic int list_context(logic [ADDR_W-1:0] addr);
+    if (addr < LIST_BASE || addr >= LIST_BASE + 40'(NUM_CTX) * LIST_CTX_STRIDE) return -1;
+    return int'((addr - LIST_BASE) / LIST_CTX_STRIDE);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] list_region(int ctx);
+    return LIST_BASE + 40'(ctx) * LIST_CTX_STRIDE;
+  endfunction
+
   function automatic logic [ADDR_W-1:0] burst_end(logic [ADDR_W-1:0] addr, int len);
     return addr + 40'(16 * len + 15);
   endfunction
@@ -517,6 +586,7 @@ module tb_isac;
         if (b.len != 15) fail($sformatf("tile write %h of %0d beats, not 16", b.addr, b.len + 1));
       end
       AXI_ID_MAP: begin
+        if (!MAP_EXPORT_EN) fail($sformatf("map write %h in a build without the map export", b.addr));
         ctx = header_context(b.addr);
         if (ctx >= 0) begin
           if (header_context(last) != ctx)
@@ -540,8 +610,92 @@ module tb_isac;
           else ctx_rows_pending[ctx]++;
         end
       end
+      AXI_ID_LIST: begin
+        list_writes++;
+        if (!CFAR_EN) fail($sformatf("list write %h in a build without the detector", b.addr));
+        ctx = list_context(b.addr);
+        if (ctx < 0 || list_context(last) != ctx)
+          fail($sformatf("list write %h len %0d outside the list regions", b.addr, b.len));
+        else if (b.addr < list_region(ctx) + 40'(LIST_HDR_BYTES)) begin
+          if (last >= list_region(ctx) + 40'(LIST_HDR_BYTES))
+            fail($sformatf("list header write %h len %0d runs into the entries", b.addr, b.len));
+          b.rows_pending = list_pending[ctx];
+        end else begin
+          if (list_state[ctx] != CTX_OPEN)
+            fail($sformatf(
+                 "list entry write %h to context %0d before its opening header response", b.addr, ctx
+                 ));
+          if (b.addr != list_region(ctx) + 40'(LIST_HDR_BYTES + LIST_ENTRY_BYTES * list_next_entry[ctx]))
+            fail($sformatf(
+                 "list entry write %h out of order, entry %0d is next", b.addr, list_next_entry[ctx]));
+          if (last >= list_region(ctx) + 40'(LIST_HDR_BYTES + LIST_ENTRY_BYTES * list_cap[ctx]))
+            fail($sformatf(
+                 "list entry write %h len %0d past DET_CAP %0d", b.addr, b.len, list_cap[ctx]));
+          if (b.len > 15 || b.addr[ADDR_W-1:12] != last[ADDR_W-1:12])
+            fail($sformatf("list entry burst %h of %0d beats", b.addr, b.len + 1));
+          list_next_entry[ctx] += b.len + 1;
+          list_pending[ctx]++;
+        end
+      end
       default: fail($sformatf("write burst with ID %0d at %h", b.id, b.addr));
     endcase
+  endfunction
+
+  // List headers and entries when their write response arrives
+  function automatic void list_write_done(wr_burst b);
+    int ctx;
+    int word;
+    int first_word;
+    int entry;
+    header_event event_data;
+    frame_rec f;
+
+    ctx = list_context(b.addr);
+    if (ctx < 0) return;
+    if (b.addr >= list_region(ctx) + 40'(LIST_HDR_BYTES)) begin
+      if (list_pending[ctx] > 0) list_pending[ctx]--;
+      entry = int'((b.addr - list_region(ctx) - 40'(LIST_HDR_BYTES)) / 40'(LIST_ENTRY_BYTES));
+      for (int beat = 0; beat <= b.len; beat++) list_entries[ctx][entry+beat] = b.data[beat];
+      return;
+    end
+
+    first_word = int'((b.addr - list_region(ctx)) / 4);
+    for (int beat = 0; beat <= b.len; beat++)
+    for (int lane = 0; lane < 4; lane++) begin
+      word = first_word + 4 * beat + lane;
+      if (word < 16) list_header[ctx][word] = b.data[beat][32*lane+:32];
+    end
+    if (first_word > 3 || first_word + 4 * (b.len + 1) <= 3) return;
+
+    // Opening header: entries may follow its response
+    if (!list_header[ctx][3][0]) begin
+      if (list_state[ctx] == CTX_OPEN)
+        fail($sformatf("context %0d: second opening list header without a final one", ctx));
+      list_state[ctx] = CTX_OPEN;
+      list_opening[ctx] = list_header[ctx];
+      list_next_entry[ctx] = 0;
+      list_entries[ctx].delete();
+      f = find_frame(int'(list_header[ctx][1]));
+      list_cap[ctx] = f != null ? int'(f.cfar.det_cap) : int'(list_header[ctx][4]);
+      return;
+    end
+
+    if (list_state[ctx] != CTX_OPEN)
+      fail($sformatf("context %0d: final list header without an opening one", ctx));
+    if (b.rows_pending != 0)
+      fail($sformatf(
+           "context %0d: final list header sent with %0d entry bursts unanswered", ctx, b.rows_pending
+           ));
+    list_state[ctx] = CTX_CLOSED;
+    event_data = new();
+    event_data.is_list = 1'b1;
+    event_data.ctx = ctx;
+    event_data.words = list_header[ctx];
+    event_data.opening = list_opening[ctx];
+    event_data.row_words = list_next_entry[ctx];
+    event_data.entries = list_entries[ctx];
+    event_data.b_cycle = b.b_cycle;
+    void'(header_events.try_put(event_data));
   endfunction
 
   // Header and row bookkeeping when a write response arrives
@@ -549,9 +703,10 @@ module tb_isac;
     int ctx;
     int word;
     int first_word;
-    header_event_t event_data;
+    header_event event_data;
 
     if (b.resp != AXI_RESP_OKAY) monitor_axi_errors++;
+    if (b.id == AXI_ID_LIST) list_write_done(b);
     if (b.id != AXI_ID_MAP) return;
 
     ctx = header_context(b.addr);
@@ -577,6 +732,7 @@ module tb_isac;
       if (ctx_state[ctx] == CTX_OPEN)
         fail($sformatf("context %0d: second first header without a final one", ctx));
       ctx_state[ctx]   = CTX_OPEN;
+      ctx_opening[ctx] = ctx_header[ctx];
       ctx_symbols[ctx] = int'(ctx_header[ctx][2]);
       ctx_row_written[ctx].delete();
       if (!(ctx_symbols[ctx] inside {128, 256, 512}))
@@ -590,8 +746,10 @@ module tb_isac;
       fail($sformatf(
            "context %0d: final header sent with %0d row bursts unanswered", ctx, b.rows_pending));
     ctx_state[ctx] = CTX_CLOSED;
+    event_data = new();
     event_data.ctx = ctx;
     event_data.words = ctx_header[ctx];
+    event_data.opening = ctx_opening[ctx];
     event_data.row_words = ctx_row_written[ctx].num();
     event_data.b_cycle = b.b_cycle;
     void'(header_events.try_put(event_data));
@@ -608,6 +766,11 @@ module tb_isac;
       ctx_state[k] = CTX_CLOSED;
       ctx_rows_pending[k] = 0;
       ctx_row_written[k].delete();
+      list_state[k] = CTX_CLOSED;
+      list_pending[k] = 0;
+      list_next_entry[k] = 0;
+      list_cap[k] = 0;
+      list_entries[k].delete();
     end
   endfunction
 
@@ -682,6 +845,65 @@ module tb_isac;
     end
   end
 
+  // Receive beats accepted per channel since reset. Beat n of every channel is
+  // one sampling instant, and the marker beat is the first beat accepted on
+  // channel 0 in or after the marker cycle.
+  longint rx_beats[NUM_CH] = '{default: 0};
+  longint marker_beat = -1;
+  int marker_beats_seen = 0;
+  bit marker_armed = 1'b0;
+  frame_rec sample_watch[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_beats = '{default: 0};
+      marker_armed = 1'b0;
+      sample_watch.delete();
+    end else begin
+      if (tx_marker) marker_armed = 1'b1;
+      for (int c = 0; c < NUM_CH; c++) begin
+        if (!(rx_tvalid[c] && rx_tready[c])) continue;
+        if (c == 0 && marker_armed) begin
+          marker_beat = rx_beats[0];
+          marker_beats_seen++;
+          marker_armed = 1'b0;
+        end
+        foreach (sample_watch[i])
+        if (sample_watch[i].last_beat == rx_beats[c]) sample_watch[i].channel_cycle[c] = cycle;
+        rx_beats[c]++;
+      end
+
+      // A frame's last sample is accepted once every channel has taken it
+      for (int i = sample_watch.size() - 1; i >= 0; i--) begin
+        frame_rec f;
+        longint first;
+        longint last;
+        f = sample_watch[i];
+        first = f.channel_cycle[0];
+        last = f.channel_cycle[0];
+        for (int c = 1; c < NUM_CH; c++) begin
+          if (f.channel_cycle[c] < first) first = f.channel_cycle[c];
+          if (f.channel_cycle[c] > last) last = f.channel_cycle[c];
+        end
+        if (first < 0) continue;
+        f.first_channel_cycle = first;
+        f.last_sample_cycle = last;
+        sample_watch.delete(i);
+      end
+    end
+  end
+
+  function automatic void watch_last_samples(frame_rec planned[$]);
+    int last;
+    foreach (planned[i]) begin
+      last = planned[i].first_symbol + planned[i].num_symbols - 1;
+      planned[i].last_beat = marker_beat + (longint'(planned[i].scene.marker_offset) +
+          planned[i].scene.symbol_start(last) +
+          longint'(planned[i].scene.cp_length(last) + FFT_N - 1)) / 2;
+      sample_watch.push_back(planned[i]);
+    end
+  endfunction
+
   // Expected frames
   function automatic frame_rec plan_frame(lh_scene scene, lh_radio_synth synth, int seq,
                                           int first_symbol, int num_symbols, int range_start,
@@ -701,6 +923,8 @@ module tb_isac;
     f.range_start = range_start;
     f.dump = dump;
     f.check_targets = model_targets;
+    f.cfar = model_cfar;
+    f.list_vs_tlm = model_list_vs_tlm;
     f.tlm = new();
     f.tlm.range_start = range_start;
     f.tlm.coef_en = model_coef_en;
@@ -906,105 +1130,335 @@ module tb_isac;
     end
   endtask
 
+  // Map cells of a frame as written, the detector's input in builds with the map export
+  function automatic void capture_cells(frame_rec f, int ctx);
+    logic [127:0] word;
+    int m;
+    m = f.num_symbols;
+    f.dut_cells = new[RANGE_BINS * m];
+    for (int index = 0; index < RANGE_BINS * m; index += 4) begin
+      word = u_mem.peek(64'(MAP_BASE + 40'(ctx) * MAP_CTX_STRIDE + 40'(4 * index)));
+      for (int lane = 0; lane < 4; lane++) f.dut_cells[index+lane] = word[32*lane+:32];
+    end
+  endfunction
+
+  // Model cells rounded to binary32 at an exponent that keeps the largest
+  // fixed-point cell below 2^62, for the builds that show no map
+  function automatic void model_cells(frame_rec f, output logic [31:0] cells[],
+                                      output logic signed [7:0] exponent);
+    real largest;
+    largest  = f.tlm.max_cell();
+    exponent = largest > 0.0 ? 8'(int'($floor(($ln(largest) / $ln(2.0) - 58.0) / 2.0)) + 1) : 8'sd0;
+    cells    = new[RANGE_BINS * f.num_symbols];
+    foreach (cells[i]) cells[i] = lh_tlm::to_binary32(f.tlm.map[i]);
+  endfunction
+
+  function automatic real bits_value(logic [31:0] bits);
+    return $bitstoreal(lh_tlm::binary32_to_bits64(bits));
+  endfunction
+
+  // A list value within the map error bound of the model, summed over the
+  // cells it is made of
+  function automatic bit value_matches(logic [31:0] dut, logic [31:0] model, int cells,
+                                       real largest);
+    real difference;
+    difference = bits_value(dut) - bits_value(model);
+    if (difference < 0.0) difference = -difference;
+    return difference <= cells * largest / 4096.0 + bits_value(model) / 256.0;
+  endfunction
+
+  // Detector input and the model's detections in the dump format of
+  // check_cfar.py, named in <test>_cfar.list for the test's POST command
+  function automatic void dump_detections(frame_rec f, const ref logic [31:0] cells[],
+                                          input logic signed [7:0] exponent,
+                                          const ref lh_cfar_model::det_t dets[$],
+                                          input string suffix);
+    string path;
+    int fd;
+    int list_fd;
+    path = $sformatf("%s/%s_f%0d%s.cfar", outdir, test_name, f.seq, suffix);
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      fail($sformatf("cannot write %s", path));
+      return;
+    end
+    $fdisplay(fd, "lh_cfar_dump");
+    $fdisplay(fd, "m %0d", f.num_symbols);
+    $fdisplay(fd, "frame_exp %0d", exponent);
+    $fdisplay(fd, "mode %0d", f.cfar.os_mode);
+    $fdisplay(fd, "k %0d", f.cfar.k);
+    $fdisplay(fd, "guard_r %0d", f.cfar.guard_r);
+    $fdisplay(fd, "train_r %0d", f.cfar.train_r);
+    $fdisplay(fd, "guard_d %0d", f.cfar.guard_d);
+    $fdisplay(fd, "train_d %0d", f.cfar.train_d);
+    $fdisplay(fd, "alpha_r %0d", f.cfar.alpha_r);
+    $fdisplay(fd, "alpha_d %0d", f.cfar.alpha_d);
+    $fdisplay(fd, "min_range %0d", f.cfar.min_range);
+    $fdisplay(fd, "max_range %0d", f.cfar.max_range);
+    $fdisplay(fd, "det_cap %0d", f.cfar.det_cap);
+    for (int row = 0; row < RANGE_BINS; row++) begin
+      $fwrite(fd, "row %0d", row);
+      for (int d = 0; d < f.num_symbols; d++) $fwrite(fd, " %h", cells[row*f.num_symbols+d]);
+      $fwrite(fd, "\n");
+    end
+    $fdisplay(fd, "found %0d", dets.size());
+    foreach (dets[i])
+    $fdisplay(fd, "det %0d %0d %h %h %h", dets[i].row, dets[i].doppler, dets[i].power,
+              dets[i].range_sum, dets[i].doppler_stat);
+    $fdisplay(fd, "end");
+    $fclose(fd);
+    list_fd = $fopen($sformatf("%s/%s_cfar.list", outdir, test_name), "a");
+    $fdisplay(list_fd, "%s", path);
+    $fclose(list_fd);
+  endfunction
+
+  // Compare the list of a frame with the detector model. With the map export
+  // the model runs on the cells the block wrote, which are checked against the
+  // frame model on their own, and every word must match. Without it the model
+  // runs on the frame model's cells, positions must match and values must lie
+  // within the map error bound.
+  task automatic check_list(frame_rec f);
+    lh_cfar_model::det_t expected[$];
+    lh_cfar_model::det_t from_model[$];
+    logic [31:0] cells[];
+    logic signed [7:0] exponent;
+    logic [31:0] header[16];
+    logic [31:0] entry[4];
+    logic [AXI_DATA_W-1:0] written;
+    logic [31:0] flags;
+    bit exact;
+    int cap;
+    int count;
+    int bad_entries;
+    real largest;
+
+    exact = MAP_EXPORT_EN && f.expect_map;
+    if (exact) begin
+      lh_cfar_model::detect(f.dut_cells, f.num_symbols, 8'(f.map_words[3]), f.cfar, expected);
+      dump_detections(f, f.dut_cells, 8'(f.map_words[3]), expected, "");
+    end
+    if (f.expect_map && (!MAP_EXPORT_EN || f.list_vs_tlm)) begin
+      model_cells(f, cells, exponent);
+      lh_cfar_model::detect(cells, f.num_symbols, exponent, f.cfar, from_model);
+      dump_detections(f, cells, exponent, from_model, "_model");
+      if (!MAP_EXPORT_EN) expected = from_model;
+    end
+    f.dut_cells.delete();
+    f.entries_found = expected.size();
+    cap = int'(f.cfar.det_cap);
+    count = expected.size() < cap ? expected.size() : cap;
+    flags = f.expect_flags | (expected.size() > cap ? FLAG_OVERFLOW : 32'h0);
+    $display("frame %0d: %0d detections, %0d entries expected, list flags %h", f.seq,
+             expected.size(), count, flags);
+
+    // Opening and final headers
+    lh_cfar_model::header_words(expected, f.num_symbols, f.cfar, 32'(f.seq), f.expect_flags,
+                                f.range_start, f.ctx, 1'b0, header);
+    for (int w = 0; w < 16; w++)
+    if (f.list_opening[w] != header[w])
+      fail($sformatf(
+           "frame %0d: opening list header word %0d is %h, expected %h",
+           f.seq,
+           w,
+           f.list_opening[w],
+           header[w]
+           ));
+    lh_cfar_model::header_words(expected, f.num_symbols, f.cfar, 32'(f.seq), f.expect_flags,
+                                f.range_start, f.ctx, 1'b1, header);
+    for (int w = 0; w < 16; w++)
+    if (f.list_words[w] != header[w])
+      fail($sformatf(
+           "frame %0d: final list header word %0d is %h, expected %h",
+           f.seq,
+           w,
+           f.list_words[w],
+           header[w]
+           ));
+    if (f.list_words[3] != flags)
+      fail($sformatf("frame %0d: list flags %h, expected %h", f.seq, f.list_words[3], flags));
+    if (MAP_EXPORT_EN && f.map_words[4][4] && expected.size() <= cap)
+      fail($sformatf("frame %0d: map header shows OVERFLOW, the list did not overflow", f.seq));
+
+    // Entries
+    if (f.list_entries.num() != count)
+      fail($sformatf("frame %0d: %0d list entries written, expected %0d", f.seq,
+                     f.list_entries.num(), count));
+    largest = f.tlm.max_cell();
+    bad_entries = 0;
+    for (int i = 0; i < count; i++) begin
+      bit good;
+      lh_cfar_model::entry_words(expected[i], entry);
+      if (!f.list_entries.exists(i)) begin
+        fail($sformatf("frame %0d: entry %0d not written", f.seq, i));
+        continue;
+      end
+      written = f.list_entries[i];
+      if (exact) good = written == {entry[3], entry[2], entry[1], entry[0]};
+      else
+        good = written[31:0] == entry[0] &&
+            value_matches(written[63:32], entry[1], 1, largest) &&
+            value_matches(written[95:64], entry[2], 2 * int'(f.cfar.train_r), largest) &&
+            value_matches(written[127:96], entry[3], f.cfar.os_mode ? 1 : 2 * int'(f.cfar.train_d),
+                          largest);
+      if (!good) begin
+        if (bad_entries < REPORT_LIMIT)
+          $display("  frame %0d entry %0d: %h, model %h", f.seq, i, written,
+                   {entry[3], entry[2], entry[1], entry[0]});
+        bad_entries++;
+      end
+    end
+    if (bad_entries != 0)
+      fail($sformatf("frame %0d: %0d of %0d list entries differ from the model", f.seq,
+                     bad_entries, count));
+
+    // The model on the frame model's cells finds the same cells as on the block's
+    if (exact && f.list_vs_tlm) begin
+      bit same;
+      same = from_model.size() == expected.size();
+      foreach (expected[i])
+      if (same && (from_model[i].row != expected[i].row ||
+                   from_model[i].doppler != expected[i].doppler))
+        same = 1'b0;
+      if (!same)
+        fail($sformatf(
+             "frame %0d: detections on the written map (%0d) and on the model map (%0d) differ",
+             f.seq,
+             expected.size(),
+             from_model.size()
+             ));
+    end
+    f.list_expected = expected;
+  endtask
+
   // Final headers, in the order they are acknowledged
-  initial begin
-    header_event_t event_data;
-    frame_rec f;
+  task automatic map_header_arrived(frame_rec f, header_event event_data);
+    int seq;
+    seq = f.seq;
+    if (f.map_done) fail($sformatf("frame %0d: second final map header", seq));
+    f.map_done = 1'b1;
+    f.map_words = event_data.words;
+    f.header_cycle = event_data.b_cycle;
+    f.header_dropped = int'(event_data.words[5]);
+
+    if (event_data.words[0] != MAP_HDR_MAGIC)
+      fail($sformatf("frame %0d: magic %h", seq, event_data.words[0]));
+    if (event_data.words[2] != 32'(f.num_symbols))
+      fail($sformatf("frame %0d: M %0d, expected %0d", seq, event_data.words[2], f.num_symbols));
+    if ((event_data.words[4] & ~FLAG_OVERFLOW) != f.expect_flags)
+      fail($sformatf("frame %0d: flags %h, expected %h", seq, event_data.words[4], f.expect_flags));
+    if (event_data.words[4][4] && !CFAR_EN)
+      fail($sformatf("frame %0d: OVERFLOW in a build without the detector", seq));
+    if (event_data.opening[4] != 0)
+      fail($sformatf("frame %0d: opening map header flags %h", seq, event_data.opening[4]));
+    if (!f.any_dropped && event_data.words[5] != 32'(f.expect_dropped))
+      fail($sformatf(
+           "frame %0d: %0d dropped symbols, expected %0d", seq, event_data.words[5], f.expect_dropped
+           ));
+    if (event_data.words[6] != 32'(f.range_start))
+      fail($sformatf(
+           "frame %0d: RANGE_START %0d, expected %0d", seq, event_data.words[6], f.range_start));
+    if (event_data.words[7] != 32'(event_data.ctx))
+      fail($sformatf(
+           "frame %0d: context word %0d, written at context %0d",
+           seq,
+           event_data.words[7],
+           event_data.ctx
+           ));
+    for (int w = 8; w < 16; w++)
+    if (event_data.words[w] != 0)
+      fail($sformatf("frame %0d: header word %0d is %h", seq, w, event_data.words[w]));
+
+    if (f.expect_map) begin
+      if (event_data.row_words != RANGE_BINS * f.num_symbols / 4)
+        fail($sformatf(
+             "frame %0d: %0d of %0d map words written",
+             seq,
+             event_data.row_words,
+             RANGE_BINS * f.num_symbols / 4
+             ));
+      if (f.compare_cells) check_map(f, event_data.ctx);
+      if (CFAR_EN) capture_cells(f, event_data.ctx);
+    end else if (event_data.row_words != 0)
+      fail($sformatf(
+           "frame %0d: %0d map words written to a headers-only frame", seq, event_data.row_words));
+  endtask
+
+  function automatic void list_header_arrived(frame_rec f, header_event event_data);
+    if (f.list_done) fail($sformatf("frame %0d: second final list header", f.seq));
+    f.list_done = 1'b1;
+    f.list_words = event_data.words;
+    f.list_opening = event_data.opening;
+    f.list_entries = event_data.entries;
+    f.list_cycle = event_data.b_cycle;
+  endfunction
+
+  // Latency from the last accepted sample to the last header response
+  task automatic check_latency(frame_rec f);
     logic [31:0] latency;
+    longint measured;
+    longint spread;
+    longint last_cycle;
+
+    // The latency register follows the release of the context
+    repeat (16) @(posedge clk);
+    reg_read(REG_LATENCY_LAST, latency);
+    f.latency_clocks = longint'(latency);
+    if (!f.expect_map) return;
+    $display("MEASURE latency_frame%0d_clocks %0d %0d", f.seq, latency, LATENCY_TARGET);
+    $display("MEASURE latency_frame%0d_ms %.3f %.3f", f.seq, real'(latency) / CLOCK_HZ * 1.0e3,
+             real'(LATENCY_TARGET) / CLOCK_HZ * 1.0e3);
+    if (longint'(latency) > LATENCY_TARGET)
+      fail($sformatf("frame %0d: latency %0d clocks over the target", f.seq, latency));
+    if (f.last_sample_cycle < 0) begin
+      fail($sformatf("frame %0d: the last sample was not seen at the ports", f.seq));
+      return;
+    end
+    last_cycle = CFAR_EN ? f.list_cycle : f.header_cycle;
+    measured = last_cycle - f.last_sample_cycle;
+    spread = f.last_sample_cycle - f.first_channel_cycle;
+    if (CFAR_EN) begin
+      $display("MEASURE list_latency_frame%0d_ms %.4f 2.5", f.seq, real'(measured) / CLOCK_HZ * 1.0e3
+               );
+      if (measured > LATENCY_TARGET)
+        fail($sformatf("frame %0d: list written %0d clocks after the last sample", f.seq, measured));
+    end
+    $display("frame %0d: last sample accepted at cycle %0d (channels %0d clocks apart), header answered at %0d, %0d clocks, LATENCY_LAST %0d",
+             f.seq, f.last_sample_cycle, spread, last_cycle, measured, latency);
+    if (longint'(latency) > measured + LATENCY_SLACK ||
+        longint'(latency) + spread + LATENCY_SLACK < measured)
+      fail($sformatf("frame %0d: LATENCY_LAST %0d, ports show %0d", f.seq, latency, measured));
+  endtask
+
+  initial begin
+    header_event event_data;
+    frame_rec f;
     int seq;
     forever begin
       header_events.get(event_data);
       seq = int'(event_data.words[1]);
       f   = find_frame(seq);
-      $display(
-          "cycle %0d: final map header of frame %0d, context %0d, flags %h, dropped %0d, exponent %0d",
-          cycle, seq, event_data.ctx, event_data.words[4], event_data.words[5],
-          $signed(event_data.words[3]));
+      $display("cycle %0d: final %s header of frame %0d, context %0d, flags %h", cycle,
+               event_data.is_list ? "list" : "map", seq, event_data.ctx,
+               event_data.words[event_data.is_list ? 3 : 4]);
       if (f == null) begin
         fail($sformatf("final header with unexpected sequence number %0d", seq));
         continue;
       end
-      if (f.header_cycle >= 0) fail($sformatf("frame %0d: second final header", seq));
+      if (f.ctx >= 0 && f.ctx != event_data.ctx)
+        fail($sformatf("frame %0d: headers at contexts %0d and %0d", seq, f.ctx, event_data.ctx));
       f.ctx = event_data.ctx;
-      f.header_cycle = event_data.b_cycle;
-      f.header_dropped = int'(event_data.words[5]);
+      if (event_data.is_list) list_header_arrived(f, event_data);
+      else map_header_arrived(f, event_data);
+      if ((MAP_EXPORT_EN && !f.map_done) || (CFAR_EN && !f.list_done)) continue;
 
-      if (event_data.words[0] != MAP_HDR_MAGIC)
-        fail($sformatf("frame %0d: magic %h", seq, event_data.words[0]));
-      if (event_data.words[2] != 32'(f.num_symbols))
-        fail($sformatf("frame %0d: M %0d, expected %0d", seq, event_data.words[2], f.num_symbols));
-      if (event_data.words[4] != f.expect_flags)
-        fail($sformatf("frame %0d: flags %h, expected %h", seq, event_data.words[4], f.expect_flags
-             ));
-      if (!f.any_dropped && event_data.words[5] != 32'(f.expect_dropped))
-        fail($sformatf(
-             "frame %0d: %0d dropped symbols, expected %0d",
-             seq,
-             event_data.words[5],
-             f.expect_dropped
-             ));
-      if (event_data.words[6] != 32'(f.range_start))
-        fail($sformatf(
-             "frame %0d: RANGE_START %0d, expected %0d", seq, event_data.words[6], f.range_start));
-      if (event_data.words[7] != 32'(event_data.ctx))
-        fail($sformatf(
-             "frame %0d: context word %0d, written at context %0d",
-             seq,
-             event_data.words[7],
-             event_data.ctx
-             ));
-      for (int w = 8; w < 16; w++)
-      if (event_data.words[w] != 0)
-        fail($sformatf("frame %0d: header word %0d is %h", seq, w, event_data.words[w]));
-
-      if (f.expect_map) begin
-        if (event_data.row_words != RANGE_BINS * f.num_symbols / 4)
-          fail($sformatf(
-               "frame %0d: %0d of %0d map words written",
-               seq,
-               event_data.row_words,
-               RANGE_BINS * f.num_symbols / 4
-               ));
-        if (f.compare_cells) check_map(f, event_data.ctx);
-      end else if (event_data.row_words != 0)
-        fail($sformatf(
-             "frame %0d: %0d map words written to a headers-only frame", seq, event_data.row_words
-             ));
-
-      // The latency register follows the release of the context
-      repeat (16) @(posedge clk);
-      reg_read(REG_LATENCY_LAST, latency);
-      f.latency_clocks = longint'(latency);
-      if (f.expect_map) begin
-        $display("MEASURE latency_frame%0d_clocks %0d %0d", seq, latency, LATENCY_TARGET);
-        $display("MEASURE latency_frame%0d_ms %.3f %.3f", seq, real'(latency) / CLOCK_HZ * 1.0e3,
-                 real'(LATENCY_TARGET) / CLOCK_HZ * 1.0e3);
-        if (longint'(latency) > LATENCY_TARGET)
-          fail($sformatf("frame %0d: latency %0d clocks over the target", seq, latency));
-        if (f.marker_cycle >= 0) begin
-          longint air_end;
-          air_end = f.marker_cycle + f.scene.air_end_cycle(f.first_symbol + f.num_symbols - 1);
-          $display(
-              "frame %0d: last sample on air at cycle %0d, header answered at %0d (%0d clocks)",
-              seq, air_end, f.header_cycle, f.header_cycle - air_end);
-          if (longint'(latency) > f.header_cycle - air_end + 64 ||
-              longint'(latency) + 200 < f.header_cycle - air_end)
-            fail(
-                $sformatf(
-                "frame %0d: LATENCY_LAST %0d, bus shows %0d", seq, latency, f.header_cycle - air_end
-                ));
-        end
-      end
+      if (CFAR_EN) check_list(f);
+      check_latency(f);
       f.checked = 1'b1;
     end
   end
 
   // Tests, selected with +test=<name>
 
-  localparam logic [31:0] FLAG_VALID = 32'h1;
-  localparam logic [31:0] FLAG_ABORTED = 32'h2;
-  localparam logic [31:0] FLAG_AXI_ERROR = 32'h4;
-  localparam logic [31:0] FLAG_HEADERS_ONLY = 32'h8;
   localparam logic [31:0] CTRL_RUN = 32'h1;
   localparam logic [31:0] CTRL_RUN_COMMIT = 32'h3;
   localparam logic [31:0] STATUS_IDLE_BIT = 32'h1;
@@ -1105,6 +1559,17 @@ module tb_isac;
     reg_write(REG_IRQ_ENABLE, 32'h3F);
   endtask
 
+  // Detector settings of the next commit
+  task automatic write_detector(lh_cfar_cfg_t cfg);
+    if (!CFAR_EN) return;
+    reg_write(REG_CFAR_CFG, 32'(cfg.os_mode) << CCFG_MODE | 32'(cfg.k) << CCFG_K_LSB |
+              32'(cfg.guard_r) << CCFG_GUARD_R_LSB | 32'(cfg.train_r) << CCFG_TRAIN_R_LSB |
+              32'(cfg.guard_d) << CCFG_GUARD_D_LSB | 32'(cfg.train_d) << CCFG_TRAIN_D_LSB);
+    reg_write(REG_CFAR_ALPHA, {cfg.alpha_d, cfg.alpha_r});
+    reg_write(REG_CFAR_RANGE, {16'd0, cfg.max_range, cfg.min_range});
+    reg_write(REG_DET_CAP, 32'(cfg.det_cap));
+  endtask
+
   task automatic read_load(output longint cycles, output longint xform, output longint doppler);
     reg_read64(REG_CYCLES_LO, cycles);
     reg_read64(REG_XFORM_EN_LO, xform);
@@ -1121,6 +1586,7 @@ module tb_isac;
     int total;
     int first_seq;
     int markers_before;
+    int marker_beats_before;
     longint cycles_a;
     longint xform_a;
     longint doppler_a;
@@ -1157,9 +1623,11 @@ module tb_isac;
     reg_write(REG_MARKER_OFFSET, 32'(scene.marker_offset));
     reg_write(REG_RANGE_START, 32'(range_starts[0]));
     reg_write(REG_FRAME_CFG, frame_cfg(lengths[0]));
+    write_detector(planned[0].cfar);
     reg_write(REG_CTRL, CTRL_RUN_COMMIT);
     poll_enable = 1'b1;
     markers_before = marker_count;
+    marker_beats_before = marker_beats_seen;
     repeat (lead_cycles) @(posedge clk);
 
     fork
@@ -1169,6 +1637,12 @@ module tb_isac;
         int symbol;
         wait (marker_count > markers_before);
         foreach (planned[i]) planned[i].marker_cycle = last_marker_cycle;
+        fork
+          begin
+            wait (marker_beats_seen > marker_beats_before);
+            watch_last_samples(planned);
+          end
+        join_none
         if (second_mapper) switch_request = 1'b1;
         symbol = 0;
         foreach (lengths[i]) begin
@@ -1187,6 +1661,7 @@ module tb_isac;
           wait_status(STATUS_COMMIT_BIT, 0, COMMIT_LIMIT, $sformatf("frame %0d to start", i - 1));
           reg_write(REG_RANGE_START, 32'(range_starts[i]));
           reg_write(REG_FRAME_CFG, frame_cfg(lengths[i]));
+          write_detector(planned[i].cfar);
           reg_write(REG_CTRL, CTRL_RUN_COMMIT);
         end
         wait_status(STATUS_COMMIT_BIT, 0, COMMIT_LIMIT, "the last frame to start");
@@ -1244,7 +1719,7 @@ module tb_isac;
       if (pending) @(posedge clk);
       if (cycle - since > limit) begin
         foreach (frames[i])
-        if (!frames[i].checked) fail($sformatf("frame %0d: no final map header", frames[i].seq));
+        if (!frames[i].checked) fail($sformatf("frame %0d: final headers missing", frames[i].seq));
         return;
       end
     end while (pending);
@@ -1263,7 +1738,13 @@ module tb_isac;
         REG_REF_ERRORS,
         REG_AXI_ERRORS
     };
-    foreach (addr[i]) reg_read(addr[i], value[i]);
+    int header_dropped;
+
+    // Done and dropped before framed, so the bound invariant sees every read
+    reg_read(addr[1], value[1]);
+    reg_read(addr[2], value[2]);
+    reg_read(addr[0], value[0]);
+    for (int i = 3; i < 6; i++) reg_read(addr[i], value[i]);
     reg_read(REG_FRAME_SEQ, seq);
     $display(
         "counters: framed %0d done %0d dropped %0d skipped %0d ref errors %0d AXI errors %0d, FRAME_SEQ %0d",
@@ -1285,6 +1766,15 @@ module tb_isac;
       fail($sformatf("AXI_ERRORS %0d, bus shows %0d error bursts", value[5], monitor_axi_errors));
     if (next_seq > 0 && seq != 32'(next_seq - 1))
       fail($sformatf("FRAME_SEQ %0d, expected %0d", seq, next_seq - 1));
+
+    // Without skipped frames every drop is counted in the map header of its frame
+    if (MAP_EXPORT_EN && value[3] == 0) begin
+      header_dropped = 0;
+      foreach (frames[i]) if (frames[i].header_dropped > 0) header_dropped += frames[i].header_dropped;
+      if (32'(header_dropped) != value[2])
+        fail($sformatf(
+             "map headers count %0d dropped symbols, SYM_DROPPED %0d", header_dropped, value[2]));
+    end
   endtask
 
   task automatic check_irq();
@@ -1799,6 +2289,8 @@ module tb_isac;
     check_counters(128, 2, 0, 3);
   endtask
 
+`include "tests_cfar.svh"
+
   // Watchdog and test selection
   initial begin
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
@@ -1815,6 +2307,7 @@ module tb_isac;
     void'($value$plusargs("name=%s", test_name));
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     $display("test %s", test_name);
+    if (CFAR_EN) $fclose($fopen($sformatf("%s/%s_cfar.list", outdir, test_name), "w"));
     case (test_label)
       "top_scene_m128": test_scene(128, 2);
       "top_scene_m512": test_scene(512, 2);
@@ -1828,7 +2321,11 @@ module tb_isac;
       "top_near": test_near();
       "top_bad_ref": test_bad_ref();
       "top_blank_clutter": test_blank_clutter();
-      default: fail($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found;
+        run_cfar_test(test_label, found);
+        if (!found) fail($sformatf("unknown test %s", test_name));
+      end
     endcase
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);
     $display("TEST PASSED");
