@@ -380,6 +380,12 @@ software, and a code whose register is 0 masks its subcarriers.
 Refused writes
 ~~~~~~~~~~~~~~
 
+A write is judged in its setup cycle, where ``PWDATA`` is already valid, so
+``PREADY`` and ``PSLVERR`` come from flops. Run settings and table banks are
+judged by their state in the setup cycle, and base registers by the contexts
+as they stand in the access cycle (a context taken at the end of the setup
+cycle refuses the write).
+
 Each case below gets ``PSLVERR`` and leaves every register and table as it was:
 
 * a partial write (``PSTRB`` not all ones), an unmapped address, a write to a
@@ -495,7 +501,8 @@ Word   Header content
 =====  ===================================================================
 0      magic 0x5444_484C
 1      frame sequence number
-2      entries written
+2      entries written, the smaller of detections found and ``DET_CAP``,
+       whether or not their writes succeeded
 3      flags, as in the map header, with ``OVERFLOW`` when detections past
        ``DET_CAP`` were dropped
 4      ``DET_CAP``
@@ -541,7 +548,8 @@ All arithmetic is on integers. Each binary32 cell ``P`` is turned into its
 fixed-point form ``X = P x 2^(4 - 2E)``, where ``E`` is the frame exponent
 (map header word 3). The Doppler engine produces every cell as an integer
 multiple of ``2^(2E - 4)`` below ``2^62`` before rounding to 24 significant
-bits, so ``X`` is an exact integer of at most 63 bits. Bits of ``X`` below
+bits, so ``X`` is an exact integer of at most 63 bits. Cells are always
+finite. Bits of ``X`` below
 ``2^0`` are dropped, which can only happen for frame exponents below -60.
 
 A cell ``(n, d)`` is a detection when all four tests below pass:
@@ -641,8 +649,13 @@ Simultaneous requests
    * - counter read in the cycle it increments
      - the read returns the value before the increment
    * - ``ABORT`` in the cycle a frame would start
-     - the frame does not start and takes no context or sequence number, and
-       the frame before it completes normally
+     - the frame does not start and takes no context or sequence number. The
+       frame before it is treated as in the idle case below: it is not flagged
+       ``ABORTED`` and gets its map and list, and its symbols that still wait
+       for their transforms (at least its last) are dropped and counted in its
+       header
+   * - a second ``ABORT`` before the first has taken effect
+     - both act as one abort
    * - ``ABORT`` while the framer is idle
      - ``ENABLE`` is cleared. Symbols of the last frame that still wait for
        their transforms are dropped and counted in that frame's header, which
@@ -797,8 +810,8 @@ Clock gating and measurement
 ----------------------------
 
 The shared engine and the Doppler engine are clocked only in cycles where they
-advance, and the detector only while it holds cells not yet decided or a list
-not yet finished. The shared engine runs 2048 clocks for each 2740-clock symbol at full
+advance, and the detector's decision pipeline only while it holds cells not
+yet decided or detections not yet handed to the list writer. The shared engine runs 2048 clocks for each 2740-clock symbol at full
 rate, plus a flush of its pipeline at the end of each frame, and the Doppler
 engine runs ``4 x 256 x M`` clocks per frame plus a flush. ``CG_CTRL`` forces
 each clock on for debug, and ``i_test_en`` forces every gate open. The
