@@ -260,8 +260,9 @@ module lh_isac_invariants
         target = classify(i_awid, i_awaddr, ctx);
         begin
           int last_ctx;
-          if (target == TARGET_OTHER || classify(i_awid, last_addr, last_ctx) != target ||
-              last_ctx != ctx) begin
+          if (target == TARGET_OTHER || classify(
+                  i_awid, last_addr, last_ctx
+              ) != target || last_ctx != ctx) begin
             bad_region <= 1'b1;
             bad_addr   <= i_awaddr;
           end
@@ -343,7 +344,7 @@ module lh_isac_invariants
 
         aw_queue[0].beats++;
         if (aw_queue[0].beats == aw_queue[0].len + 1) begin
-          burst = aw_queue.pop_front();
+          burst  = aw_queue.pop_front();
           target = classify(burst.id, burst.addr, ctx);
 
           // Cap and count of a final list header, once its words are all in
@@ -407,8 +408,10 @@ module lh_isac_invariants
   // No frame's map or list holds data of another frame
   a_row_in_open_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_row_closed)
-  else $error("map row burst at %h before its opening header response or after its final header",
-              bad_addr);
+  else
+    $error(
+        "map row burst at %h before its opening header response or after its final header", bad_addr
+    );
 
   a_row_in_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_row_bounds)
@@ -416,8 +419,11 @@ module lh_isac_invariants
 
   a_entry_in_open_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_entry_closed)
-  else $error("list entry burst at %h before its opening header response or after its final header",
-              bad_addr);
+  else
+    $error(
+        "list entry burst at %h before its opening header response or after its final header",
+        bad_addr
+    );
 
   a_opening_header :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_opening)
@@ -456,8 +462,13 @@ module lh_isac_invariants
   a_symbols_ended_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     counter_read_framed |-> 33'(seen_done) + 33'(seen_dropped) <= 33'(i_prdata))
-  else $error("SYM_FRAMED %0d read after SYM_DONE %0d and SYM_DROPPED %0d", i_prdata, seen_done,
-              seen_dropped);
+  else
+    $error(
+        "SYM_FRAMED %0d read after SYM_DONE %0d and SYM_DROPPED %0d",
+        i_prdata,
+        seen_done,
+        seen_dropped
+    );
 
   a_counters_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,7 +6,7 @@ module tb_isac #(
   import lh_pkg::*;
   import lh_dv_pkg::*;
 
-`include "lh_cfar_model.svh"
+  `include "lh_cfar_model.svh"
 
   localparam real CLOCK_HZ = 307.2e6;
   localparam logic [ADDR_W-1:0] CT_BASE = 40'h01_2000_0000;
@@ -586,7 +586,8 @@ module tb_isac #(
         if (b.len != 15) fail($sformatf("tile write %h of %0d beats, not 16", b.addr, b.len + 1));
       end
       AXI_ID_MAP: begin
-        if (!MAP_EXPORT_EN) fail($sformatf("map write %h in a build without the map export", b.addr));
+        if (!MAP_EXPORT_EN)
+          fail($sformatf("map write %h in a build without the map export", b.addr));
         ctx = header_context(b.addr);
         if (ctx >= 0) begin
           if (header_context(last) != ctx)
@@ -622,12 +623,16 @@ module tb_isac #(
           b.rows_pending = list_pending[ctx];
         end else begin
           if (list_state[ctx] != CTX_OPEN)
+            fail(
+                $sformatf(
+                "list entry write %h to context %0d before its opening header response", b.addr, ctx
+                ));
+          if (b.addr != list_region(
+                  ctx
+              ) + 40'(LIST_HDR_BYTES + LIST_ENTRY_BYTES * list_next_entry[ctx]))
             fail($sformatf(
-                 "list entry write %h to context %0d before its opening header response", b.addr, ctx
+                 "list entry write %h out of order, entry %0d is next", b.addr, list_next_entry[ctx]
                  ));
-          if (b.addr != list_region(ctx) + 40'(LIST_HDR_BYTES + LIST_ENTRY_BYTES * list_next_entry[ctx]))
-            fail($sformatf(
-                 "list entry write %h out of order, entry %0d is next", b.addr, list_next_entry[ctx]));
           if (last >= list_region(ctx) + 40'(LIST_HDR_BYTES + LIST_ENTRY_BYTES * list_cap[ctx]))
             fail($sformatf(
                  "list entry write %h len %0d past DET_CAP %0d", b.addr, b.len, list_cap[ctx]));
@@ -684,7 +689,9 @@ module tb_isac #(
       fail($sformatf("context %0d: final list header without an opening one", ctx));
     if (b.rows_pending != 0)
       fail($sformatf(
-           "context %0d: final list header sent with %0d entry bursts unanswered", ctx, b.rows_pending
+           "context %0d: final list header sent with %0d entry bursts unanswered",
+           ctx,
+           b.rows_pending
            ));
     list_state[ctx] = CTX_CLOSED;
     event_data = new();
@@ -876,8 +883,8 @@ module tb_isac #(
       // A frame's last sample is accepted once every channel has taken it
       for (int i = sample_watch.size() - 1; i >= 0; i--) begin
         frame_rec f;
-        longint first;
-        longint last;
+        longint   first;
+        longint   last;
         f = sample_watch[i];
         first = f.channel_cycle[0];
         last = f.channel_cycle[0];
@@ -887,7 +894,7 @@ module tb_isac #(
         end
         if (first < 0) continue;
         f.first_channel_cycle = first;
-        f.last_sample_cycle = last;
+        f.last_sample_cycle   = last;
         sample_watch.delete(i);
       end
     end
@@ -1147,9 +1154,9 @@ module tb_isac #(
   function automatic void model_cells(frame_rec f, output logic [31:0] cells[],
                                       output logic signed [7:0] exponent);
     real largest;
-    largest  = f.tlm.max_cell();
+    largest = f.tlm.max_cell();
     exponent = largest > 0.0 ? 8'(int'($floor(($ln(largest) / $ln(2.0) - 58.0) / 2.0)) + 1) : 8'sd0;
-    cells    = new[RANGE_BINS * f.num_symbols];
+    cells = new[RANGE_BINS * f.num_symbols];
     foreach (cells[i]) cells[i] = lh_tlm::to_binary32(f.tlm.map[i]);
   endfunction
 
@@ -1169,15 +1176,14 @@ module tb_isac #(
 
   // Detector input and the model's detections in the dump format of
   // check_cfar.py, named in <test>_cfar.list for the test's POST command
-  function automatic void dump_detections(frame_rec f, const ref logic [31:0] cells[],
-                                          input logic signed [7:0] exponent,
-                                          const ref lh_cfar_model::det_t dets[$],
-                                          input string suffix);
+  function automatic void dump_detections(frame_rec f, logic [31:0] cells[],
+                                          logic signed [7:0] exponent, lh_cfar_model::det_t dets[$],
+                                          string suffix);
     string path;
     int fd;
     int list_fd;
     path = $sformatf("%s/%s_f%0d%s.cfar", outdir, test_name, f.seq, suffix);
-    fd = $fopen(path, "w");
+    fd   = $fopen(path, "w");
     if (fd == 0) begin
       fail($sformatf("cannot write %s", path));
       return;
@@ -1203,8 +1209,15 @@ module tb_isac #(
     end
     $fdisplay(fd, "found %0d", dets.size());
     foreach (dets[i])
-    $fdisplay(fd, "det %0d %0d %h %h %h", dets[i].row, dets[i].doppler, dets[i].power,
-              dets[i].range_sum, dets[i].doppler_stat);
+    $fdisplay(
+        fd,
+        "det %0d %0d %h %h %h",
+        dets[i].row,
+        dets[i].doppler,
+        dets[i].power,
+        dets[i].range_sum,
+        dets[i].doppler_stat
+    );
     $fdisplay(fd, "end");
     $fclose(fd);
     list_fd = $fopen($sformatf("%s/%s_cfar.list", outdir, test_name), "a");
@@ -1255,25 +1268,25 @@ module tb_isac #(
     lh_cfar_model::header_words(expected, f.num_symbols, f.cfar, 32'(f.seq), f.expect_flags,
                                 f.range_start, f.ctx, 1'b0, header);
     for (int w = 0; w < 16; w++)
-    if (f.list_opening[w] != header[w])
-      fail($sformatf(
-           "frame %0d: opening list header word %0d is %h, expected %h",
-           f.seq,
-           w,
-           f.list_opening[w],
-           header[w]
-           ));
+      if (f.list_opening[w] != header[w])
+        fail($sformatf(
+             "frame %0d: opening list header word %0d is %h, expected %h",
+             f.seq,
+             w,
+             f.list_opening[w],
+             header[w]
+             ));
     lh_cfar_model::header_words(expected, f.num_symbols, f.cfar, 32'(f.seq), f.expect_flags,
                                 f.range_start, f.ctx, 1'b1, header);
     for (int w = 0; w < 16; w++)
-    if (f.list_words[w] != header[w])
-      fail($sformatf(
-           "frame %0d: final list header word %0d is %h, expected %h",
-           f.seq,
-           w,
-           f.list_words[w],
-           header[w]
-           ));
+      if (f.list_words[w] != header[w])
+        fail($sformatf(
+             "frame %0d: final list header word %0d is %h, expected %h",
+             f.seq,
+             w,
+             f.list_words[w],
+             header[w]
+             ));
     if (f.list_words[3] != flags)
       fail($sformatf("frame %0d: list flags %h, expected %h", f.seq, f.list_words[3], flags));
     if (MAP_EXPORT_EN && f.map_words[4][4] && expected.size() <= cap)
@@ -1281,9 +1294,10 @@ module tb_isac #(
 
     // Entries
     if (f.list_entries.num() != count)
-      fail($sformatf("frame %0d: %0d list entries written, expected %0d", f.seq,
-                     f.list_entries.num(), count));
-    largest = f.tlm.max_cell();
+      fail($sformatf(
+           "frame %0d: %0d list entries written, expected %0d", f.seq, f.list_entries.num(), count
+           ));
+    largest = exact || count == 0 ? 0.0 : f.tlm.max_cell();
     bad_entries = 0;
     for (int i = 0; i < count; i++) begin
       bit good;
@@ -1295,21 +1309,30 @@ module tb_isac #(
       written = f.list_entries[i];
       if (exact) good = written == {entry[3], entry[2], entry[1], entry[0]};
       else
-        good = written[31:0] == entry[0] &&
-            value_matches(written[63:32], entry[1], 1, largest) &&
-            value_matches(written[95:64], entry[2], 2 * int'(f.cfar.train_r), largest) &&
-            value_matches(written[127:96], entry[3], f.cfar.os_mode ? 1 : 2 * int'(f.cfar.train_d),
-                          largest);
+        good = written[31:0] == entry[0] && value_matches(
+            written[63:32], entry[1], 1, largest
+        ) && value_matches(
+            written[95:64], entry[2], 2 * int'(f.cfar.train_r), largest
+        ) && value_matches(
+            written[127:96], entry[3], f.cfar.os_mode ? 1 : 2 * int'(f.cfar.train_d), largest
+        );
       if (!good) begin
         if (bad_entries < REPORT_LIMIT)
-          $display("  frame %0d entry %0d: %h, model %h", f.seq, i, written,
-                   {entry[3], entry[2], entry[1], entry[0]});
+          $display(
+              "  frame %0d entry %0d: %h, model %h",
+              f.seq,
+              i,
+              written,
+              {
+                entry[3], entry[2], entry[1], entry[0]
+              }
+          );
         bad_entries++;
       end
     end
     if (bad_entries != 0)
-      fail($sformatf("frame %0d: %0d of %0d list entries differ from the model", f.seq,
-                     bad_entries, count));
+      fail($sformatf(
+           "frame %0d: %0d of %0d list entries differ from the model", f.seq, bad_entries, count));
 
     // The model on the frame model's cells finds the same cells as on the block's
     if (exact && f.list_vs_tlm) begin
@@ -1351,9 +1374,10 @@ module tb_isac #(
     if (event_data.opening[4] != 0)
       fail($sformatf("frame %0d: opening map header flags %h", seq, event_data.opening[4]));
     if (!f.any_dropped && event_data.words[5] != 32'(f.expect_dropped))
-      fail($sformatf(
-           "frame %0d: %0d dropped symbols, expected %0d", seq, event_data.words[5], f.expect_dropped
-           ));
+      fail(
+          $sformatf(
+          "frame %0d: %0d dropped symbols, expected %0d", seq, event_data.words[5], f.expect_dropped
+          ));
     if (event_data.words[6] != 32'(f.range_start))
       fail($sformatf(
            "frame %0d: RANGE_START %0d, expected %0d", seq, event_data.words[6], f.range_start));
@@ -1365,8 +1389,8 @@ module tb_isac #(
            event_data.ctx
            ));
     for (int w = 8; w < 16; w++)
-    if (event_data.words[w] != 0)
-      fail($sformatf("frame %0d: header word %0d is %h", seq, w, event_data.words[w]));
+      if (event_data.words[w] != 0)
+        fail($sformatf("frame %0d: header word %0d is %h", seq, w, event_data.words[w]));
 
     if (f.expect_map) begin
       if (event_data.row_words != RANGE_BINS * f.num_symbols / 4)
@@ -1417,13 +1441,15 @@ module tb_isac #(
     measured = last_cycle - f.last_sample_cycle;
     spread = f.last_sample_cycle - f.first_channel_cycle;
     if (CFAR_EN) begin
-      $display("MEASURE list_latency_frame%0d_ms %.4f 2.5", f.seq, real'(measured) / CLOCK_HZ * 1.0e3
-               );
+      $display("MEASURE list_latency_frame%0d_ms %.4f 2.5", f.seq,
+               real'(measured) / CLOCK_HZ * 1.0e3);
       if (measured > LATENCY_TARGET)
-        fail($sformatf("frame %0d: list written %0d clocks after the last sample", f.seq, measured));
+        fail($sformatf("frame %0d: list written %0d clocks after the last sample", f.seq, measured
+             ));
     end
-    $display("frame %0d: last sample accepted at cycle %0d (channels %0d clocks apart), header answered at %0d, %0d clocks, LATENCY_LAST %0d",
-             f.seq, f.last_sample_cycle, spread, last_cycle, measured, latency);
+    $display(
+        "frame %0d: last sample accepted at cycle %0d (channels %0d clocks apart), header answered at %0d, %0d clocks, LATENCY_LAST %0d",
+        f.seq, f.last_sample_cycle, spread, last_cycle, measured, latency);
     if (longint'(latency) > measured + LATENCY_SLACK ||
         longint'(latency) + spread + LATENCY_SLACK < measured)
       fail($sformatf("frame %0d: LATENCY_LAST %0d, ports show %0d", f.seq, latency, measured));
@@ -1439,7 +1465,7 @@ module tb_isac #(
       f   = find_frame(seq);
       $display("cycle %0d: final %s header of frame %0d, context %0d, flags %h", cycle,
                event_data.is_list ? "list" : "map", seq, event_data.ctx,
-               event_data.words[event_data.is_list ? 3 : 4]);
+               event_data.words[event_data.is_list?3 : 4]);
       if (f == null) begin
         fail($sformatf("final header with unexpected sequence number %0d", seq));
         continue;
@@ -1562,7 +1588,8 @@ module tb_isac #(
   // Detector settings of the next commit
   task automatic write_detector(lh_cfar_cfg_t cfg);
     if (!CFAR_EN) return;
-    reg_write(REG_CFAR_CFG, 32'(cfg.os_mode) << CCFG_MODE | 32'(cfg.k) << CCFG_K_LSB |
+    reg_write(REG_CFAR_CFG,
+              32'(cfg.os_mode) << CCFG_MODE | 32'(cfg.k) << CCFG_K_LSB |
               32'(cfg.guard_r) << CCFG_GUARD_R_LSB | 32'(cfg.train_r) << CCFG_TRAIN_R_LSB |
               32'(cfg.guard_d) << CCFG_GUARD_D_LSB | 32'(cfg.train_d) << CCFG_TRAIN_D_LSB);
     reg_write(REG_CFAR_ALPHA, {cfg.alpha_d, cfg.alpha_r});
@@ -1770,7 +1797,8 @@ module tb_isac #(
     // Without skipped frames every drop is counted in the map header of its frame
     if (MAP_EXPORT_EN && value[3] == 0) begin
       header_dropped = 0;
-      foreach (frames[i]) if (frames[i].header_dropped > 0) header_dropped += frames[i].header_dropped;
+      foreach (frames[i])
+      if (frames[i].header_dropped > 0) header_dropped += frames[i].header_dropped;
       if (32'(header_dropped) != value[2])
         fail($sformatf(
              "map headers count %0d dropped symbols, SYM_DROPPED %0d", header_dropped, value[2]));
@@ -2289,7 +2317,7 @@ module tb_isac #(
     check_counters(128, 2, 0, 3);
   endtask
 
-`include "tests_cfar.svh"
+  `include "tests_cfar.svh"
 
   // Watchdog and test selection
   initial begin
