@@ -1664,12 +1664,8 @@ module tb_isac #(
         int symbol;
         wait (marker_count > markers_before);
         foreach (planned[i]) planned[i].marker_cycle = last_marker_cycle;
-        fork
-          begin
-            wait (marker_beats_seen > marker_beats_before);
-            watch_last_samples(planned);
-          end
-        join_none
+        wait (marker_beats_seen > marker_beats_before);
+        watch_last_samples(planned);
         if (second_mapper) switch_request = 1'b1;
         symbol = 0;
         foreach (lengths[i]) begin
