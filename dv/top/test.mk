@@ -1,5 +1,13 @@
-tb_isac_SRC := -f rtl/lh_isac.f dv/models/lh_dv_pkg.sv dv/models/lh_radio.sv dv/models/lh_mapper.sv \
-  dv/models/lh_apb_host.sv dv/models/lh_axi_mem.sv dv/top/tb_isac.sv
+# Top-level builds: the default, one without the detector, one without the map export
+tb_isac_SRC := -f rtl/lh_isac.f -Idv/top dv/models/lh_dv_pkg.sv dv/models/lh_radio.sv \
+  dv/models/lh_mapper.sv dv/models/lh_apb_host.sv dv/models/lh_axi_mem.sv \
+  dv/top/lh_isac_invariants.sv dv/formal/lh_ctrl_ctx_props_bind.sv dv/top/tb_isac.sv
+tb_isac_cfar0_SRC := $(tb_isac_SRC)
+tb_isac_cfar0_MODULE := tb_isac
+tb_isac_cfar0_FLAGS := -GCFAR_EN=0
+tb_isac_nomap_SRC := $(tb_isac_SRC)
+tb_isac_nomap_MODULE := tb_isac
+tb_isac_nomap_FLAGS := -GMAP_EXPORT_EN=0
 
 TOP_TESTS := top_scene_m128 top_scene_m512 top_flen_change top_reset top_abort top_late_ref \
   top_axi_error top_masked top_clutter top_near top_bad_ref top_blank_clutter
@@ -108,3 +116,37 @@ top_near_seed2_ARGS := +test=top_near +name=top_near_seed2 +scene_variant=2 \
   +axi_mem_lat_min=50 +axi_mem_lat_max=300 +axi_mem_aw_ready=40 +axi_mem_ar_ready=40
 top_blank_clutter_seed2_ARGS := +test=top_blank_clutter +name=top_blank_clutter_seed2 +scene_variant=2 \
   +axi_mem_lat_min=4 +axi_mem_lat_max=80 +axi_mem_reorder=0
+
+# Detector, list and latency tests, with the CFAR dumps checked by NumPy
+CFAR_TESTS := top_cfar_ca_m128 top_cfar_os_m128 top_cfar_ca_m512 top_cfar_os_m512 top_cfar_cap \
+  top_latency_m512
+TESTS += $(CFAR_TESTS) top_nomap_scene top_cfar0_scene
+$(foreach t,$(CFAR_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
+top_cfar_ca_m128_SEED := 3
+top_cfar_os_m128_SEED := 4
+top_cfar_ca_m512_SEED := 5
+top_cfar_os_m512_SEED := 6
+top_cfar_cap_SEED := 7
+top_latency_m512_SEED := 8
+top_cfar_ca_m512_TIMEOUT := 900
+top_cfar_os_m512_TIMEOUT := 900
+top_latency_m512_TIMEOUT := 900
+$(foreach t,top_cfar_ca_m128 top_cfar_os_m128 top_cfar_ca_m512 top_cfar_os_m512,$(eval $(t)_POST := \
+  $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/$(t) 1))
+
+top_nomap_scene_TOP := tb_isac_nomap
+top_nomap_scene_ARGS := +test=top_nomap_scene
+top_nomap_scene_SEED := 9
+top_nomap_scene_TIMEOUT := 600
+
+top_cfar0_scene_TOP := tb_isac_cfar0
+top_cfar0_scene_ARGS := +test=top_cfar0_scene
+top_cfar0_scene_SEED := 10
+top_cfar0_scene_TIMEOUT := 600
+top_cfar0_scene_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_cfar0_scene 1
+
+# Every test on a build with the detector dumps the detector input of each
+# checked frame, and NumPy recomputes the detections
+GAP_TESTS := top_late_ref_max top_frame_skip top_zero_scale_blank top_abort_idle top_abort_start top_abort_bank top_abort_tokens $(SEED2_TESTS)
+$(foreach t,$(TOP_TESTS) top_fast_mem top_slow_mem $(GAP_TESTS) $(CFAR_TESTS) top_nomap_scene,$(eval $(t)_POST := \
+  $(if $($(t)_POST),$($(t)_POST) && )$(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
