@@ -38,10 +38,16 @@ framer pulses ``o_frame_start`` in the cycle a frame begins. If
 ``o_ctx_free`` is high in that cycle the frame owns context ``o_ctx_next``
 from then on, and control stores the snapshot of the configuration that
 applies to that frame start in ``o_ctx_cfg[ctx]``. Otherwise the frame is
-skipped, the framer pulses ``o_frame_skipped`` and counts its symbols with
-``o_sym_skipped`` as they pass. ``o_next_flen`` is the frame length that a
+skipped, the framer pulses ``o_frame_skipped`` with the run frame number on
+``o_skip_frame`` and counts its symbols with ``o_sym_skipped`` as they pass. ``o_next_flen`` is the frame length that a
 frame starting in the current cycle would use, including a commit that is
 pending.
+
+The framer pulses ``o_frame_end`` in the cycle channel 0 accepts the beat that
+holds the frame's last sample, which may be before the other channels deliver
+it. An abort after that cycle lets the frame finish on the samples already in
+the block and only stops the next frame from starting, so control flags a
+frame ``ABORTED`` only when the abort comes before its end.
 
 A context is released when the last header of its frame has its B response
 (``i_map_hdr_done`` and, with ``CFAR_EN``, ``i_list_hdr_done``). Per-context
@@ -101,7 +107,11 @@ after the fourth. A symbol whose reference is lost passes on as a token.
 
 Reference frames are numbered from the first TUSER after ENABLE rises, in the
 same way as received frames, so frame ``f`` symbol ``k`` of the reference
-pairs with frame ``f`` symbol ``k`` of the receive side.
+pairs with frame ``f`` symbol ``k`` of the receive side. The divider keeps the
+numbers of skipped received frames (from ``o_skip_frame``) and drops their
+reference packets as they arrive, after checking them, so the mapper is not
+held by a frame nobody will use. Slots a frame filled before it was skipped
+are freed when they reach the head of the store.
 
 The shared engine
 -----------------
