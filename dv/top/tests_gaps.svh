@@ -6,8 +6,8 @@
 // joined_cycle[n / 2].
 longint rx_taken[NUM_CH];
 longint rx_joined = 0;
-longint marker_beat = -1;
-bit marker_armed = 1'b0;
+longint run_marker_beat = -1;
+bit run_marker_armed = 1'b0;
 longint joined_cycle[$];
 longint ref_first_cycle[$];
 longint ref_last_cycle[$];
@@ -22,16 +22,16 @@ always @(posedge clk) begin
   if (!rst_n) begin
     rx_taken = '{default: 0};
     rx_joined = 0;
-    marker_beat = -1;
-    marker_armed = 1'b0;
+    run_marker_beat = -1;
+    run_marker_armed = 1'b0;
     ref_in_packet = 1'b0;
   end else begin
-    if (tx_marker) marker_armed = 1'b1;
+    if (tx_marker) run_marker_armed = 1'b1;
     for (int c = 0; c < NUM_CH; c++) begin
       if (rx_tvalid[c] && rx_tready[c]) begin
-        if (c == 0 && marker_armed) begin
-          marker_armed = 1'b0;
-          marker_beat  = rx_taken[0];
+        if (c == 0 && run_marker_armed) begin
+          run_marker_armed = 1'b0;
+          run_marker_beat  = rx_taken[0];
           joined_cycle.delete();
           ref_first_cycle.delete();
           ref_last_cycle.delete();
@@ -42,7 +42,7 @@ always @(posedge clk) begin
     least = rx_taken[0];
     for (int c = 1; c < NUM_CH; c++) if (rx_taken[c] < least) least = rx_taken[c];
     while (rx_joined < least) begin
-      if (marker_beat >= 0 && rx_joined >= marker_beat) joined_cycle.push_back(cycle);
+      if (run_marker_beat >= 0 && rx_joined >= run_marker_beat) joined_cycle.push_back(cycle);
       rx_joined++;
     end
 
