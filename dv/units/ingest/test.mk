@@ -1,4 +1,4 @@
-tb_ingest_SRC := -f rtl/lh_common.f -f rtl/lh_ingest.f -Idv/units/ingest dv/units/ingest/tb_ingest.sv
+tb_ingest_SRC := -f rtl/lh_common.f -f rtl/lh_ingest.f dv/formal/lh_ingest_props_bind.sv -Idv/units/ingest dv/units/ingest/tb_ingest.sv
 
 TESTS += ingest_basic
 ingest_basic_TOP := tb_ingest
