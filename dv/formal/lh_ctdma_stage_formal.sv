@@ -19,6 +19,10 @@ module lh_ctdma_stage_formal
     input logic     [NUM_CTX-1:0][BIN_W-1:0] i_range_start,
     input lh_flen_e [NUM_CTX-1:0]            i_flen,
 
+    // Sample values, which never steer the control
+    input lh_cplx_t   [ LANES-1:0] i_eng_data,
+    input lh_sample_t [NUM_CH-1:0] i_stg_rdata,
+
     // Master port grants and responses. B responses may come at any time,
     // because they only pace the frame records and never a staging group.
     input logic i_req_ready,
@@ -136,7 +140,8 @@ module lh_ctdma_stage_formal
   end
 
   // Write side, close FIFO and tile writer as in the corner turn. The staging
-  // RAMs are left out, because only their enables and groups matter here.
+  // RAMs are left out and their read data is free, because only their
+  // enables and groups matter here.
   logic stg_group;
   logic [NUM_CH-1:0] stg_we;
   logic [NUM_CH-1:0][STG_AW-1:0] stg_addr;
@@ -161,7 +166,7 @@ module lh_ctdma_stage_formal
       .i_eng_last       (eng_last),
       .i_eng_row        (i_row),
       .i_eng_tag        (eng_tag),
-      .i_eng_data       ('0),
+      .i_eng_data       (i_eng_data),
       .i_tok_valid      (tok_valid),
       .i_tok_tag        (tok_tag),
       .i_ctx_cfg        (ctx_cfg),
@@ -225,7 +230,7 @@ module lh_ctdma_stage_formal
       .o_stg_read    (stg_read),
       .o_stg_group   (stg_read_group),
       .o_stg_addr    (stg_read_addr),
-      .i_stg_rdata   ('0),
+      .i_stg_rdata   (i_stg_rdata),
       .i_ct_base     ('0),
       .o_wr_req_valid(wr_req_valid),
       .i_wr_req_ready(i_req_ready),

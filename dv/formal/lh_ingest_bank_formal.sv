@@ -6,6 +6,7 @@ module lh_ingest_bank_formal
     input logic i_rst_n,
 
     // Receive streams, marker and run controls
+    input logic     [         NUM_CH-1:0][        63:0] i_rx_tdata,
     input logic     [         NUM_CH-1:0]               i_rx_tvalid,
     input logic                                         i_tx_marker,
     input logic                                         i_enable,
@@ -48,7 +49,7 @@ module lh_ingest_bank_formal
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_rx_tvalid      (i_rx_tvalid),
-      .i_rx_tdata       ('0),
+      .i_rx_tdata       (i_rx_tdata),
       .o_rx_tready      (rx_tready),
       .i_tx_marker      (i_tx_marker),
       .i_enable         (i_enable),
