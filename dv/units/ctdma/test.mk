@@ -1,4 +1,4 @@
-tb_ctdma_SRC := -f rtl/lh_common.f -f rtl/lh_ctdma.f dv/models/lh_axi_mem.sv dv/units/ctdma/tb_ctdma.sv
+tb_ctdma_SRC := -f rtl/lh_common.f -f rtl/lh_ctdma.f dv/formal/lh_ctdma_props_bind.sv dv/models/lh_axi_mem.sv dv/units/ctdma/tb_ctdma.sv
 
 CTDMA_TESTS := ctdma_basic ctdma_random ctdma_drops ctdma_abort ctdma_clutter ctdma_wr_error \
   ctdma_rd_error ctdma_flen ctdma_backpressure ctdma_reset ctdma_random_errors
