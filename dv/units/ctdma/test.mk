@@ -21,3 +21,8 @@ ctdma_backpressure_SEED := 11
 ctdma_reset_ARGS := +scenario=reset
 ctdma_random_errors_ARGS := +scenario=random_errors +axi_mem_rd_err=1
 ctdma_random_errors_SEED := 5
+
+# Every entry of the clutter-mean reciprocal table
+tb_ctdma_recip_SRC := -f rtl/lh_common.f rtl/lh_ctdma_pkg.sv rtl/lh_ctdma_recip.sv dv/units/ctdma/tb_ctdma_recip.sv
+TESTS += ctdma_recip
+ctdma_recip_TOP := tb_ctdma_recip
