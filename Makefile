@@ -27,7 +27,17 @@ VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 TESTS :=
 include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk)
 
-.PHONY: all ci lint elab test mutants synth clean $(addprefix run-,$(TESTS))
+# Coverage instrumentation. Every simulation build counts lines, branches and
+# cover points, and every run leaves its data beside its log, so one pass of
+# the suite gives both the test and the coverage results.
+COVERAGE ?= 1
+COV_DIR := $(BUILD)/coverage
+tb_isac_SRC += dv/cover/lh_isac_cover.sv
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+endif
+
+.PHONY: all ci lint elab test coverage mutants synth clean $(addprefix run-,$(TESTS))
 
 all: lint elab test
 
@@ -77,6 +87,7 @@ run-$(1): $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP)
 	@mkdir -p $(BUILD)/results
 	@timeout $$(or $$($(1)_TIMEOUT),900) $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP) \
 	  +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),$(SEED)) +outdir=$(BUILD)/results $$($(1)_ARGS) \
+	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(BUILD)/results/$(1).dat) \
 	  > $(BUILD)/results/$(1).log 2>&1; echo $$$$? > $(BUILD)/results/$(1).rc
 	@if [ -n "$$($(1)_POST)" ] && [ "$$$$(cat $(BUILD)/results/$(1).rc)" = 0 ]; then \
 	  $$($(1)_POST) >> $(BUILD)/results/$(1).log 2>&1; echo $$$$? > $(BUILD)/results/$(1).rc; fi
@@ -100,6 +111,26 @@ test:
 	  else fail=$$((fail+1)); echo "failed: $$t"; fi; done; \
 	echo "$$known known failures listed in doc/known_issues.rst"; \
 	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+
+# Coverage of rtl/ over the whole suite: lines and branches against the
+# target, less the entries of dv/coverage_exclusions.txt, and the test plan's
+# cover points. The report reads the merged data, its lcov export and the
+# annotated sources.
+COV_TARGET := 90
+VERILATOR_COVERAGE ?= verilator_coverage
+
+coverage: test
+	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
+	@data="$$(ls $(BUILD)/results/*.dat 2>/dev/null)"; \
+	  [ -n "$$data" ] || { echo "coverage: no coverage data in $(BUILD)/results"; exit 1; }; \
+	  $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 && \
+	  $(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat >> $(COV_DIR)/merge.log 2>&1 && \
+	  $(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-all $(COV_DIR)/merged.dat \
+	    >> $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; echo "coverage: verilator_coverage failed"; exit 1; }
+	@set -o pipefail; $(PYTHON) dv/scripts/coverage_report.py --info $(COV_DIR)/merged.info \
+	  --data $(COV_DIR)/merged.dat --annotated $(COV_DIR)/annotated --exclusions dv/coverage_exclusions.txt \
+	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) \
+	  --tests $(addprefix $(BUILD)/results/,$(addsuffix .dat,$(TESTS))) | tee $(COV_DIR)/report.txt
 
 # Synthesis of the CFAR_EN = 0 build on ASAP7 with the OpenROAD flow scripts,
 # from a copy of rtl/ and syn/ in $(BUILD)/synth, then setup timing of the

@@ -1,0 +1,312 @@
+#!/usr/bin/env python3
+"""Line, branch and cover-point figures of rtl/ from verilator_coverage output.
+
+Reads the lcov export and the annotated sources of the merged coverage data,
+applies dv/coverage_exclusions.txt, and reads the test plan's cover points
+from the merged data file. Exits 1 when lines or branches are below the
+target, a cover point has a zero count, an input is missing or a line of any
+input cannot be parsed.
+"""
+
+import argparse
+import fnmatch
+import os
+import re
+import sys
+from collections import defaultdict
+
+COVER_PAGE = "v_user/lh_isac_cover"
+
+errors = []
+
+
+def error(message):
+    errors.append(message)
+    print(f"error: {message}")
+
+
+def read_info(path):
+    """Per file: {line: count} and a list of (line, kind, count) branch points."""
+    lines = defaultdict(dict)
+    branches = defaultdict(list)
+    current = None
+    with open(path) as info:
+        for number, text in enumerate(info, 1):
+            text = text.rstrip("\n")
+            if text.startswith("TN:") or text in ("end_of_record", ""):
+                if text == "end_of_record":
+                    current = None
+                continue
+            if text.startswith("SF:"):
+                current = text[3:]
+                lines[current]
+                continue
+            match = re.fullmatch(r"DA:(\d+),(\d+)", text)
+            if match and current:
+                line = int(match[1])
+                lines[current][line] = lines[current].get(line, 0) + int(match[2])
+                continue
+            match = re.fullmatch(r"BRDA:(\d+),(\d+),([A-Za-z_]+),(\d+|-)", text)
+            if match and current:
+                count = 0 if match[4] == "-" else int(match[4])
+                branches[current].append((int(match[1]), match[3], count))
+                continue
+            if re.fullmatch(r"(BRF|BRH|LF|LH):\d+", text) and current:
+                continue
+            error(f"{path}:{number}: cannot parse '{text}'")
+    return lines, branches
+
+
+def read_annotated(path):
+    """Source text of an annotated file, indexed from line 1."""
+    source = [None]
+    with open(path) as annotated:
+        header = annotated.readline().rstrip("\n")
+        if "verilator_coverage annotation" not in header:
+            error(f"{path}: no annotation header")
+            return source
+        for number, text in enumerate(annotated, 2):
+            text = text.rstrip("\n")
+            match = re.fullmatch(r"[ %~]\d{6,} (.*)", text)
+            if match:
+                source.append(match[1])
+            elif text.startswith("        ") or text.strip() == "":
+                source.append(text[8:])
+            else:
+                error(f"{path}:{number}: cannot parse '{text}'")
+                source.append("")
+    return source
+
+
+def read_exclusions(path):
+    """Rows of (file pattern, selector, reason, line number)."""
+    rows = []
+    with open(path) as table:
+        for number, text in enumerate(table, 1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.lstrip().startswith("#"):
+                continue
+            fields = text.split(" | ")
+            if len(fields) < 3:
+                error(f"{path}:{number}: expected 'file | selector | reason'")
+                continue
+            pattern, reason = fields[0].strip(), fields[-1].strip()
+            selector = " | ".join(fields[1:-1]).strip()
+            if not reason:
+                error(f"{path}:{number}: exclusion without a reason")
+                continue
+            rows.append((pattern, selector, reason, number))
+    return rows
+
+
+def region_lines(source, start):
+    """Lines from a `ifndef SYNTHESIS to its `else or `endif."""
+    depth = 0
+    for line in range(start, len(source)):
+        word = source[line].strip().split(" ")[0]
+        if word in ("`ifdef", "`ifndef"):
+            depth += 1
+        elif word == "`endif":
+            depth -= 1
+            if depth == 0:
+                return range(start, line + 1)
+        elif word == "`else" and depth == 1:
+            return range(start, line + 1)
+    return None
+
+
+def select(source, selector):
+    """Excluded lines and branch kinds (None for every kind) of one selector."""
+    picked = []
+    if selector == "`ifndef SYNTHESIS":
+        for line in range(1, len(source)):
+            if source[line].strip() == selector:
+                region = region_lines(source, line)
+                if region is None:
+                    error(f"unterminated `ifndef SYNTHESIS at line {line}")
+                    continue
+                picked += [(covered, None) for covered in region]
+        return picked
+    match = re.fullmatch(r"(line|branch ([a-z_]+)): (.+)", selector)
+    if not match:
+        error(f"unknown selector '{selector}'")
+        return picked
+    kind = match[2]
+    for line in range(1, len(source)):
+        if source[line].strip() == match[3].strip():
+            picked.append((line, kind))
+    return picked
+
+
+def read_cover_points(path):
+    """Count per cover point of the test plan, summed over instances."""
+    points = defaultdict(int)
+    with open(path, encoding="latin-1") as data:
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if number == 1 and text.startswith("# SystemC::Coverage"):
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            if not match:
+                error(f"{path}:{number}: cannot parse a coverage record")
+                continue
+            keys = {}
+            for field in match[1].split("\001")[1:]:
+                name, _, value = field.partition("\002")
+                keys[name] = value
+            if keys.get("t") == "user" and keys.get("page") == COVER_PAGE:
+                points[keys.get("o", "?")] += int(match[2])
+    return points
+
+
+def read_units(lists):
+    """Unit of each file, from the file lists that name it directly."""
+    units = {}
+    for path in sorted(lists, key=lambda name: name.endswith("lh_isac.f")):
+        unit = os.path.basename(path)[3:-2]
+        with open(path) as file_list:
+            for text in file_list:
+                text = text.strip()
+                if text and not text.startswith("-"):
+                    units.setdefault(text, unit)
+    return units
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--info", required=True, help="lcov export of the merged data")
+    parser.add_argument("--data", required=True, help="merged coverage data file")
+    parser.add_argument("--annotated", required=True, help="annotated source folder")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--prefix", default="rtl/")
+    parser.add_argument("--units", nargs="*", default=[], help="file lists that give each file's unit")
+    parser.add_argument("--tests", nargs="*", default=[], help="per-test data files that must exist")
+    args = parser.parse_args()
+
+    missing = [path for path in [args.info, args.data, args.exclusions] + args.tests if not os.path.isfile(path)]
+    if not os.path.isdir(args.annotated):
+        missing.append(args.annotated)
+    for path in missing:
+        error(f"missing {path}")
+    if args.info in missing or args.data in missing or args.exclusions in missing:
+        return 1
+
+    lines, branches = read_info(args.info)
+    files = sorted(path for path in lines if path.startswith(args.prefix))
+    if not files:
+        error(f"no file under {args.prefix} in {args.info}")
+        return 1
+    basenames = defaultdict(set)
+    for path in lines:
+        basenames[os.path.basename(path)].add(path)
+
+    # Source text of each file, from the annotated copy
+    sources = {}
+    for path in files:
+        if len(basenames[os.path.basename(path)]) > 1:
+            error(f"two annotated files would share the name {os.path.basename(path)}")
+            continue
+        annotated = os.path.join(args.annotated, os.path.basename(path))
+        if not os.path.isfile(annotated):
+            error(f"missing annotated source {annotated}")
+            continue
+        sources[path] = read_annotated(annotated)
+
+    # Exclusions
+    excluded = defaultdict(dict)
+    print("Exclusions")
+    for pattern, selector, reason, number in read_exclusions(args.exclusions):
+        line_count = 0
+        branch_count = 0
+        matched = False
+        for path in files:
+            if not fnmatch.fnmatch(path, pattern) or path not in sources:
+                continue
+            for line, kind in select(sources[path], selector):
+                matched = True
+                if kind is None:
+                    excluded[path][line] = None
+                    line_count += line in lines[path]
+                    branch_count += sum(1 for point in branches[path] if point[0] == line and point[1] != "block")
+                else:
+                    excluded[path].setdefault(line, set())
+                    if excluded[path][line] is not None:
+                        excluded[path][line].add(kind)
+                    branch_count += sum(1 for point in branches[path] if point[0] == line and point[1] == kind)
+        print(f"  {pattern} | {selector}: {line_count} lines, {branch_count} branches ({reason})")
+        if not matched:
+            error(f"{args.exclusions}:{number}: '{selector}' matches no line of {pattern}")
+
+    # Figures per file and unit
+    units = read_units(args.units)
+    rows = []
+    unit_sums = defaultdict(lambda: [0, 0, 0, 0])
+    for path in files:
+        skip = excluded[path]
+        line_points = [count for line, count in lines[path].items() if not (line in skip and skip[line] is None)]
+        branch_points = [
+            count
+            for line, kind, count in branches[path]
+            if kind != "block" and not (line in skip and (skip[line] is None or kind in skip[line]))
+        ]
+        figures = [
+            sum(1 for count in line_points if count > 0),
+            len(line_points),
+            sum(1 for count in branch_points if count > 0),
+            len(branch_points),
+        ]
+        rows.append((path, figures))
+        unit = units.get(path, "other")
+        unit_sums[unit] = [total + value for total, value in zip(unit_sums[unit], figures)]
+
+    def show(name, figures):
+        line_hit, line_total, branch_hit, branch_total = figures
+        print(
+            f"  {name:32s} {line_hit:6d}/{line_total:<6d} {percent(line_hit, line_total):6.1f}%"
+            f"   {branch_hit:6d}/{branch_total:<6d} {percent(branch_hit, branch_total):6.1f}%"
+        )
+
+    print("\nFile                               lines                    branches")
+    for path, figures in sorted(rows, key=lambda row: percent(row[1][0], row[1][1])):
+        show(path, figures)
+    if units:
+        print("\nUnit                               lines                    branches")
+        for unit in sorted(unit_sums):
+            show(unit, unit_sums[unit])
+    total = [sum(figures[index] for _, figures in rows) for index in range(4)]
+    print()
+    show("total " + args.prefix, total)
+
+    # Cover points of the test plan
+    points = read_cover_points(args.data)
+    print("\nCover points")
+    if not points:
+        error(f"no cover point of {COVER_PAGE} in {args.data}")
+    for name in sorted(points):
+        print(f"  {name:36s} {points[name]:10d}{'   NOT HIT' if points[name] == 0 else ''}")
+
+    # Verdict
+    failed = bool(errors)
+    line_percent = percent(total[0], total[1])
+    branch_percent = percent(total[2], total[3])
+    if line_percent < args.target:
+        print(f"lines {line_percent:.1f}% below the target of {args.target:.0f}%")
+        failed = True
+    if branch_percent < args.target:
+        print(f"branches {branch_percent:.1f}% below the target of {args.target:.0f}%")
+        failed = True
+    unhit = [name for name in sorted(points) if points[name] == 0]
+    if unhit:
+        print(f"{len(unhit)} cover points not hit: {' '.join(unhit)}")
+        failed = True
+    print("COVERAGE FAILED" if failed else "COVERAGE PASSED")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
