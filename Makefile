@@ -37,7 +37,7 @@ ifeq ($(COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
 endif
 
-.PHONY: all ci lint elab test coverage mutants synth clean $(addprefix run-,$(TESTS))
+.PHONY: all ci lint elab test coverage coverage-report mutants synth clean $(addprefix run-,$(TESTS))
 
 all: lint elab test
 
@@ -119,7 +119,14 @@ test:
 COV_TARGET := 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
-coverage: test
+# The suite runs first, and the report is printed even when a test failed,
+# but then the target fails as well.
+coverage:
+	@$(MAKE) --no-print-directory test; echo $$? > $(BUILD)/suite.rc
+	@$(MAKE) --no-print-directory coverage-report
+	@[ "$$(cat $(BUILD)/suite.rc)" = 0 ] || { echo "coverage: the test suite failed"; exit 1; }
+
+coverage-report:
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
 	@data="$$(ls $(BUILD)/results/*.dat 2>/dev/null)"; \
 	  [ -n "$$data" ] || { echo "coverage: no coverage data in $(BUILD)/results"; exit 1; }; \

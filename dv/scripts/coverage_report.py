@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point figures of rtl/ from verilator_coverage output.
 
-Reads the lcov export and the annotated sources of the merged coverage data,
-applies dv/coverage_exclusions.txt, and reads the test plan's cover points
-from the merged data file. Exits 1 when lines or branches are below the
-target, a cover point has a zero count, an input is missing or a line of any
-input cannot be parsed.
+Lines come from the lcov export of the merged data, branches and the test
+plan's cover points from the merged data file itself, and the annotated
+sources give the text that dv/coverage_exclusions.txt selects by. Exits 1
+when lines or branches are below the target, a cover point has a zero count,
+an input is missing or a line of any input cannot be parsed.
 """
 
 import argparse
@@ -17,6 +17,10 @@ from collections import defaultdict
 
 COVER_PAGE = "v_user/lh_isac_cover"
 
+# Verilator marks the arms of if, else if, else, case and ?: with these
+# comments, some as line points and some as branch points
+BRANCH_KINDS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
+
 errors = []
 
 
@@ -26,9 +30,8 @@ def error(message):
 
 
 def read_info(path):
-    """Per file: {line: count} and a list of (line, kind, count) branch points."""
+    """Per file, the count of each line."""
     lines = defaultdict(dict)
-    branches = defaultdict(list)
     current = None
     with open(path) as info:
         for number, text in enumerate(info, 1):
@@ -46,15 +49,14 @@ def read_info(path):
                 line = int(match[1])
                 lines[current][line] = lines[current].get(line, 0) + int(match[2])
                 continue
-            match = re.fullmatch(r"BRDA:(\d+),(\d+),([A-Za-z_]+),(\d+|-)", text)
-            if match and current:
-                count = 0 if match[4] == "-" else int(match[4])
-                branches[current].append((int(match[1]), match[3], count))
+            # Branch records of the export are per line of a branch body, so
+            # branches are taken from the data file instead
+            if re.fullmatch(r"BRDA:\d+,\d+,[A-Za-z_]+,(\d+|-)", text) and current:
                 continue
             if re.fullmatch(r"(BRF|BRH|LF|LH):\d+", text) and current:
                 continue
             error(f"{path}:{number}: cannot parse '{text}'")
-    return lines, branches
+    return lines
 
 
 def read_annotated(path):
@@ -138,8 +140,10 @@ def select(source, selector):
     return picked
 
 
-def read_cover_points(path):
-    """Count per cover point of the test plan, summed over instances."""
+def read_data(path):
+    """Branch points per file as {(line, column, kind): count}, and the count
+    of each cover point of the test plan, both summed over instances."""
+    branches = defaultdict(lambda: defaultdict(int))
     points = defaultdict(int)
     with open(path, encoding="latin-1") as data:
         for number, text in enumerate(data, 1):
@@ -154,9 +158,17 @@ def read_cover_points(path):
             for field in match[1].split("\001")[1:]:
                 name, _, value = field.partition("\002")
                 keys[name] = value
-            if keys.get("t") == "user" and keys.get("page") == COVER_PAGE:
-                points[keys.get("o", "?")] += int(match[2])
-    return points
+            if not all(name in keys for name in ("f", "l", "n", "t", "o")):
+                error(f"{path}:{number}: coverage record without file, line, column, type or comment")
+                continue
+            count = int(match[2])
+            if keys["t"] == "user":
+                # A parameterized module gets a suffix on its page name
+                if keys.get("page", "").split("__")[0] == COVER_PAGE:
+                    points[keys["o"]] += count
+            elif keys["o"] in BRANCH_KINDS:
+                branches[keys["f"]][(int(keys["l"]), int(keys["n"]), keys["o"])] += count
+    return branches, points
 
 
 def read_units(lists):
@@ -196,7 +208,8 @@ def main():
     if args.info in missing or args.data in missing or args.exclusions in missing:
         return 1
 
-    lines, branches = read_info(args.info)
+    lines = read_info(args.info)
+    branches, points = read_data(args.data)
     files = sorted(path for path in lines if path.startswith(args.prefix))
     if not files:
         error(f"no file under {args.prefix} in {args.info}")
@@ -232,12 +245,12 @@ def main():
                 if kind is None:
                     excluded[path][line] = None
                     line_count += line in lines[path]
-                    branch_count += sum(1 for point in branches[path] if point[0] == line and point[1] != "block")
+                    branch_count += sum(1 for point in branches[path] if point[0] == line)
                 else:
                     excluded[path].setdefault(line, set())
                     if excluded[path][line] is not None:
                         excluded[path][line].add(kind)
-                    branch_count += sum(1 for point in branches[path] if point[0] == line and point[1] == kind)
+                    branch_count += sum(1 for point in branches[path] if point[0] == line and point[2] == kind)
         print(f"  {pattern} | {selector}: {line_count} lines, {branch_count} branches ({reason})")
         if not matched:
             error(f"{args.exclusions}:{number}: '{selector}' matches no line of {pattern}")
@@ -251,8 +264,8 @@ def main():
         line_points = [count for line, count in lines[path].items() if not (line in skip and skip[line] is None)]
         branch_points = [
             count
-            for line, kind, count in branches[path]
-            if kind != "block" and not (line in skip and (skip[line] is None or kind in skip[line]))
+            for (line, _, kind), count in branches[path].items()
+            if not (line in skip and (skip[line] is None or kind in skip[line]))
         ]
         figures = [
             sum(1 for count in line_points if count > 0),
@@ -283,7 +296,6 @@ def main():
     show("total " + args.prefix, total)
 
     # Cover points of the test plan
-    points = read_cover_points(args.data)
     print("\nCover points")
     if not points:
         error(f"no cover point of {COVER_PAGE} in {args.data}")
