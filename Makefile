@@ -19,6 +19,14 @@ SLANG_cfar0 := -G CFAR_EN=0 -G MAP_EXPORT_EN=1
 BUILD_nomap := -GCFAR_EN=1 -GMAP_EXPORT_EN=0
 SLANG_nomap := -G CFAR_EN=1 -G MAP_EXPORT_EN=0
 
+# Compiler cache for the C++ that Verilator emits. The three builds of the
+# top-level testbench and the mutation copies share most of it.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
   --x-initial unique --x-assign unique -Irtl -Idv/models
 VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
@@ -139,7 +147,7 @@ coverage-report:
 	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) \
 	  --tests $(addprefix $(BUILD)/results/,$(addsuffix .dat,$(TESTS))) | tee $(COV_DIR)/report.txt
 
-# Synthesis of the CFAR_EN = 0 build on ASAP7 with the OpenROAD flow scripts,
+# Synthesis of the default build on ASAP7 with the OpenROAD flow scripts,
 # from a copy of rtl/ and syn/ in $(BUILD)/synth, then setup timing of the
 # netlist at the slow corner. The target fails if the flow cannot run or if
 # any setup slack is negative.
@@ -148,7 +156,9 @@ SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/lh_isac/base
 SYNTH_CORES ?= 2
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(SYNTH_DIR))/syn/config.mk NUM_CORES=$(SYNTH_CORES)
-SYNTH_PLATFORM_FILES := lef/fakeram7_256x32.lef lib/NLDM/fakeram7_256x32.lib yoSys/cells_clkgate_R.v
+SYNTH_MACROS := $(shell sed -n 's/^LH_RAM_MACROS *+*= *//p' syn/config.mk)
+SYNTH_PLATFORM_FILES := $(foreach macro,$(SYNTH_MACROS),lef/$(macro).lef lib/NLDM/$(macro).lib) \
+  yoSys/cells_clkgate_R.v
 
 synth:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
