@@ -129,6 +129,14 @@ def select(source, selector):
                     continue
                 picked += [(covered, None) for covered in region]
         return picked
+    if selector == "return arm":
+        for line in range(1, len(source)):
+            text = source[line].strip()
+            if re.match(r"if \(.*\)\s*return\b", text):
+                picked.append((line, "if"))
+            elif re.match(r"[^()]*:\s*return\b", text):
+                picked.append((line, None))
+        return picked
     match = re.fullmatch(r"(line|branch ([a-z_]+)): (.+)", selector)
     if not match:
         error(f"unknown selector '{selector}'")
@@ -234,8 +242,8 @@ def main():
     excluded = defaultdict(dict)
     print("Exclusions")
     for pattern, selector, reason, number in read_exclusions(args.exclusions):
-        line_count = 0
-        branch_count = 0
+        # Lines and branches taken out, and how many of them had a count
+        taken = [0, 0, 0, 0]
         matched = False
         for path in files:
             if not fnmatch.fnmatch(path, pattern) or path not in sources:
@@ -244,14 +252,21 @@ def main():
                 matched = True
                 if kind is None:
                     excluded[path][line] = None
-                    line_count += line in lines[path]
-                    branch_count += sum(1 for point in branches[path] if point[0] == line)
+                    if line in lines[path]:
+                        taken[0] += 1
+                        taken[1] += lines[path][line] > 0
+                    arms = [count for point, count in branches[path].items() if point[0] == line]
                 else:
                     excluded[path].setdefault(line, set())
                     if excluded[path][line] is not None:
                         excluded[path][line].add(kind)
-                    branch_count += sum(1 for point in branches[path] if point[0] == line and point[2] == kind)
-        print(f"  {pattern} | {selector}: {line_count} lines, {branch_count} branches ({reason})")
+                    arms = [count for point, count in branches[path].items() if point[0] == line and point[2] == kind]
+                taken[2] += len(arms)
+                taken[3] += sum(1 for count in arms if count > 0)
+        print(
+            f"  {pattern} | {selector}: {taken[0]} lines ({taken[1]} hit), "
+            f"{taken[2]} branches ({taken[3]} hit)\n      {reason}"
+        )
         if not matched:
             error(f"{args.exclusions}:{number}: '{selector}' matches no line of {pattern}")
 
