@@ -129,6 +129,18 @@ def select(source, selector):
                     continue
                 picked += [(covered, None) for covered in region]
         return picked
+    match = re.fullmatch(r"function (\w+)", selector)
+    if match:
+        inside = False
+        for line in range(1, len(source)):
+            text = source[line].strip()
+            if re.match(rf"function\b.*\b{match[1]}\s*\(", text):
+                inside = True
+            if inside:
+                picked.append((line, None))
+            if inside and text.startswith("endfunction"):
+                inside = False
+        return picked
     if selector == "return arm":
         for line in range(1, len(source)):
             text = source[line].strip()
