@@ -371,10 +371,11 @@ Register           Bits     Reset  Field
 
 Counters are 32 bits, count from 0 after reset and wrap. A 64-bit counter is
 read low half first: reading ``_LO`` captures the high half, which the next
-read of ``_HI`` returns. The frame latency is counted from the cycle the last
-useful sample of the frame is accepted to the cycle the write response of the
-frame's final list header is accepted. A build without the detector ends the
-count at the final map header's response instead.
+read of ``_HI`` returns. The frame latency is counted from the cycle channel 0
+accepts the beat that holds the last useful sample of the frame to the cycle
+the write response of the frame's final list header is accepted. A build
+without the detector ends the count at the final map header's response
+instead.
 
 The scale registers hold the inverse of the constellation normalisation, and
 with it any power offset between DMRS and data. Codes 6 to 15 are free for

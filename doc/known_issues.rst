@@ -4,49 +4,64 @@ Known issues
 Each line is a feature not yet built, a test that fails, a target not met, or a
 weakness found by review, with its reason.
 
-Features not built
-------------------
+Not yet run or not met
+----------------------
 
-* The CFAR detector (``lh_cfar``) and the detection list are not built. The
-  default build (``CFAR_EN = 1``) and the build without map export
-  (``MAP_EXPORT_EN = 0``) need it, so ``make lint``, ``make elab`` and
-  ``make test`` cover only the build with ``CFAR_EN = 0``. The 2.5 ms target
-  applies to the detection list and is not measured.
-* ``make coverage``, ``make formal`` and ``make pnr`` do not exist yet, so
-  line and branch coverage, proofs of the control properties, hold timing,
-  layout and gate-level simulation have not been run. ``make synth`` exists
-  and met setup at 307.2 MHz at the slow corner before placement (worst
-  slack +1,107 ps, see synthesis.rst). It takes about an hour, so it is run by
-  hand and not in CI, and slack will shrink once wires and buffers exist.
+* ``make pnr`` does not exist, so layout, hold timing at the fast corner and
+  the gate-level runs (the synthesized netlist in one top-level test, and
+  reset from X in Icarus) have not been done. ``make synth`` runs by hand and
+  not in CI because it takes about an hour (see synthesis.rst).
+* ``make coverage`` fails its target and is not part of ``make ci``. The test
+  builds are instrumented, so ``make coverage`` (or ``make coverage-report``
+  after ``make test``) gives the figures. The last full run is in the table
+  below. Seven cover points are never hit because no top-level test answers
+  with an error on any client other than a SLVERR on a tile write:
+  ``c_tile_write_decerr``, ``c_tile_read_slverr``, ``c_tile_read_decerr``,
+  ``c_map_write_slverr``, ``c_map_write_decerr``, ``c_list_write_slverr`` and
+  ``c_list_write_decerr``. The unit tests of the corner turn, the map export
+  and the detector do cover those responses.
+* Two proofs of ``make formal`` are bounded rather than complete. The W-beat
+  order of the master port holds to depth 12 and the ownership of the
+  corner-turn staging groups to depth 26, which is too shallow to reuse a
+  group that held data. The progress bounds (16 cycles) are upper bounds that
+  were found to hold, not tight ones, and have no simulation copy.
+* CI takes longer than its aim of half an hour on a loaded machine. The
+  figure of the last clean run is in the README.
 
 Open points
 -----------
 
 * Receive channels stay aligned across a reset of the block only if the front
-  end restarts its streams aligned, which the specification now requires.
-  With streams that keep running through reset at a skew, the channels lose
+  end restarts its streams aligned, which the specification requires. With
+  streams that keep running through reset at a skew, the channels lose
   different numbers of beats and one channel ends up a beat out of step. The
   top-level reset test runs with zero skew across reset for this reason.
-* The shared-engine scheduler ends an abort that finds no open frame after 64
-  quiet cycles, because the framer sends no abort entry then. This relies on
-  the framer having nothing in flight by that time.
-* The Doppler engine's clock-gate enable is combinational from the corner
-  turn's output FIFO through the Doppler ready logic and control. It has not
-  been timed.
-* The delay lines of the shared engine are flops (43,429 of them in
-  synthesis), which costs area and power. Moving the long lines into RAM
-  macros would save most of them.
-* ``o_apb_pready`` and ``o_apb_pslverr`` depend combinationally on the APB
-  write data (refused values are decided in the access cycle). Timing meets,
-  but the path runs from port to port.
-* ``lh_ram_sp`` maps every large array to 256 x 32 macros. Arrays 33 to 44
-  bits wide (bin buffer, frequency buffer) take two macro columns.
-* The end-to-end tests run on one seed each. ``top_late_ref`` checks counters
-  and progress but not the map, and no top-level test makes a frame skip for
-  lack of a context.
-* A block made blank only by zero scale registers or coefficients is covered
-  by the design (an all-zero block is blank) but by no directed test. The
-  top-level blank-symbol test uses zero-power references.
-* CI takes about 16 minutes on an 8-core machine (lint, elab, 88 tests and
-  the 30 mutation rows), over the ten-minute aim. The two longest tests are
-  the 512-symbol end-to-end runs at about 6 minutes each.
+* The shared engine's delay lines of 32 beats and more, and the Doppler
+  engine's delay lines, keep two beats per RAM row and rely on the RAM
+  holding its read data through the write that follows a read, as
+  ``lh_ram_sp`` and our macro models do. The platform's fakeram models return
+  the old word on a write instead. A macro that does not hold would need one
+  144-bit register per RAM line in the shared engine (432 flops in all) and
+  the same in the Doppler engine.
+* The least-area macro choice gives 395 macros, many of them small (64 x 22
+  in the frequency buffer). The placement halo and the routing around them
+  are not counted in that choice, and before layout the address nets of the
+  large tilings fan out to up to 32 macros unbuffered, which are the worst
+  paths of ``make synth``.
+* Stored references of a frame that is skipped after they arrived are freed
+  only when they reach the head of the reference store, so a full store can
+  hold the mapper briefly. ``REF_ERRORS`` also counts malformed packets of a
+  skipped frame.
+* An ``ABORT`` written one cycle after the beat that starts a frame can still
+  stop that frame from starting, because the framer judges the start at its
+  first sample rather than at the port cycle. The specification names only
+  the cycle of the frame start.
+* The proof of the frequency buffer's ownership assumes that the scheduler
+  starts a symbol only after all four channels are released. The buffer does
+  not check this itself.
+* The divider's port ``i_framer_running`` carries "framer running or symbols
+  pending" at the top level, so its name says less than it carries.
+* The detector converts its sums with the Doppler engine's float converter
+  (``lh_doppler_float``), which now serves two units under a unit's name.
+* The top-level testbench and the gap tests each keep a watch of the marker
+  beat on the receive ports, written twice.

@@ -1453,9 +1453,11 @@ module tb_isac #(
     $display(
         "frame %0d: last sample accepted at cycle %0d (channels %0d clocks apart), header answered at %0d, %0d clocks, LATENCY_LAST %0d",
         f.seq, f.last_sample_cycle, spread, last_cycle, measured, latency);
-    if (longint'(latency) > measured + LATENCY_SLACK ||
-        longint'(latency) + spread + LATENCY_SLACK < measured)
-      fail($sformatf("frame %0d: LATENCY_LAST %0d, ports show %0d", f.seq, latency, measured));
+    // LATENCY_LAST counts from channel 0's beat with the last sample
+    if (longint'(latency) > last_cycle - f.channel_cycle[0] + LATENCY_SLACK ||
+        longint'(latency) + LATENCY_SLACK < last_cycle - f.channel_cycle[0])
+      fail($sformatf("frame %0d: LATENCY_LAST %0d, channel 0 to header at the ports %0d", f.seq,
+                     latency, last_cycle - f.channel_cycle[0]));
   endtask
 
   initial begin
