@@ -2,10 +2,12 @@ Synthesis
 =========
 
 We synthesize ``lh_isac`` on ASAP7 with the stock OpenROAD flow scripts and
-time the netlist at 307.2 MHz (3.255 ns) at the slow corner. The build is
-``CFAR_EN = 0`` and ``MAP_EXPORT_EN = 1``, the only one whose units all exist.
-This run is how DR13 (every complex multiply in two stages) and the pipelining
-of the other units are checked before layout.
+time the netlist at 307.2 MHz (3.255 ns) at the slow corner. ``make synth``
+runs the default build (``CFAR_EN = 1``, ``MAP_EXPORT_EN = 1``). This run is
+how DR13 (every complex multiply in two stages) and the pipelining of the
+other units are checked before layout. The figures of the default build are
+at the end of this page, after the earlier runs of the build without the
+detector.
 
 Running it
 ----------
@@ -273,3 +275,36 @@ layout. For the same reason one endpoint shows as unconstrained
 
 Hold and the fast corner are not timed, because they mean little before the
 clock tree is built. The CFAR detector is not in this build.
+
+Default build
+-------------
+
+The run below is ``make synth`` on the default build, with the detector, the
+engine delay lines in RAM and the macro shapes chosen as above. The detector
+adds its fourteen 512 x 32 row RAMs (28 macros of 256x32) and about 14,000
+flops, most of them in its 25-cell window, the row taps, the rank network
+and the threshold pipelines.
+
+===================================  ==============
+Quantity                             Default build
+===================================  ==============
+cells                                633,631
+flip-flops                           65,414
+RAM macros                           395
+clock gates (ICG)                    3
+total area (cells and macros)        158,226 um²
+macro area                           75,549 um²
+endpoints timed                      79,744
+worst setup slack (WC)               +1,042.5 ps
+total negative slack (WC)            0
+worst slack at an ICG enable pin     +2,473.3 ps (all three gates)
+===================================  ==============
+
+The worst endpoint is in the detector (``g_cfar``), a register of the
+Doppler window fed from the frame's settings, at +1,042.5 ps. The worst
+paths of the other units are within 250 ps of the previous run. The enable
+pins of the three clock gates are timed by ``syn/timing.tcl``, which writes
+``timing/icg_enable.txt`` and fails on a negative slack or a missing gate.
+Each request comes from a flop, so the worst path to an enable pin is the
+test enable from its port.
+

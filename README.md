@@ -2,8 +2,8 @@
 
 Lhotse-ISAC is a four-channel OFDM sensing processor for a 28 GHz small-cell
 baseband. It takes the four receive streams and the transmitted reference
-symbols and writes one range-Doppler power map per frame to system memory. It
-runs on one 307.2 MHz clock on ASAP7.
+symbols and writes a range-Doppler power map and a list of detections per
+frame to system memory. It runs on one 307.2 MHz clock on ASAP7.
 
 ```
  rx0..rx3 (AXI4-Stream) --> ingest and framer --> symbol banks
@@ -22,7 +22,11 @@ runs on one 307.2 MHz clock on ASAP7.
                                                        |
                                           Doppler engine (window, FFT, |x|^2, channel sum)
                                                        |
-                                          map export (rows, header)
+                                          +------------+-------------+
+                                          |                          |
+                               map export (rows, header)   CFAR detector (line RAMs,
+                                                           CA/OS, peak grouping,
+                                                           capped detection list)
 ```
 
 ## Features
@@ -36,7 +40,8 @@ runs on one 307.2 MHz clock on ASAP7.
 | Doppler FFT of 128, 256 or 512 points, slow-time window, channel sum, binary32 map cells | built |
 | Map export with a header written invalid first and valid last | built |
 | APB registers with commit at the frame boundary, three frame contexts, interrupts, counters, clock gates | built |
-| CFAR detector and detection list (`CFAR_EN`) | not built |
+| CFAR detector (cell average or ordered statistic, 3 x 3 peak grouping, exact integer sums) and a capped detection list by DMA (`CFAR_EN`) | built |
+| Builds without the detector (`CFAR_EN = 0`) or without the map export (`MAP_EXPORT_EN = 0`) | built, each linted, elaborated and tested at the top level |
 
 The specification is `doc/interface.rst`. The unit-level design is in
 `doc/microarchitecture.rst`, the review of the plan in `doc/design_review.rst`
@@ -52,7 +57,8 @@ runs the test command:
 make ci
 ```
 
-which is `make lint elab test mutants`:
+which runs `make lint` and `make elab`, then `make test` with `make formal`
+beside it, then `make mutants`:
 
 | Target | What it does |
 | --- | --- |
@@ -60,9 +66,13 @@ which is `make lint elab test mutants`:
 | `make elab` | Yosys `read_slang` on the whole design; fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
-| `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests |
+| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, in `dv/formal/` |
+| `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`) |
+| `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` (not in CI, see the known issues) |
+| `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
 
-Only the build with `CFAR_EN = 0` exists today (see the known issues).
+The three shipped builds are the default (detector and map export), `CFAR_EN = 0`
+and `MAP_EXPORT_EN = 0`.
 
 ## Measured results
 
