@@ -301,8 +301,9 @@ worst slack at an ICG enable pin     +2,473.3 ps (all three gates)
 ===================================  ==============
 
 The worst endpoint is in the detector (``g_cfar``), a register of the
-Doppler window fed from the frame's settings, at +1,042.5 ps. The worst
-paths of the other units are within 250 ps of the previous run. The enable
+Doppler window fed from the frame's settings, at +1,042.5 ps, and the next
+are in the Doppler engine (+1,086.5 ps) and the shared engine (+1,160.2 ps)
+(``timing/slack_by_unit.txt``). The enable
 pins of the three clock gates are timed by ``syn/timing.tcl``, which writes
 ``timing/icg_enable.txt`` and fails on a negative slack or a missing gate.
 Each request comes from a flop, so the worst path to an enable pin is the
