@@ -4,8 +4,10 @@ Design review
 The architecture was reviewed before design work against the requirements
 alone. Each finding below was shown with a concrete failing case, and the plan
 was changed before the RTL was written. A second reading of the plan against
-the requirements added DR15 to DR19. The last
-column names the test or run that shows the fix, as listed by ``make test``.
+the requirements added DR15 to DR19. The detector, the abort handshake and
+the handling of skipped frames were reviewed the same way once built (DR20 to
+DR23). The last column names the test or run that shows the fix, as listed by
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -165,3 +167,40 @@ column names the test or run that shows the fix, as listed by ``make test``.
      - The marker is defined by channel 0's port, and the tag travels with the
        beat through the skew FIFO.
      - ``ingest_marker_skew``
+   * - DR20
+     - The last symbols of frame f - 1 are dropped as tokens after their
+       references were stored, and frame f is skipped because every context
+       is live. The four store slots stay ready for symbols that no one will
+       need, so the skipped frame's packets, which need no slot, still find
+       ``o_ref_tready`` low. The mapper is held for the whole of frame f and
+       frame f + 1 then drops symbols (counted, no data mixed).
+     - medium
+     - Open. Accept a packet that will be discarded without a free slot,
+       keep such a packet from freeing the slot at the fill pointer, and free
+       the references of token symbols as the tokens pass.
+     - none yet (known issue)
+   * - DR21
+     - With ``i_test_en`` high the detector's gate is open while control's
+       enable is low, so the core takes a cell that the unit's port does not
+       show as taken, and sees it twice.
+     - high
+     - Every transfer with the detector's core is qualified by the enable or
+       the test enable.
+     - ``cfar_gate``, ``cfar_list_unit_test_en``
+   * - DR22
+     - The frame boundary falls inside the beat accepted in the cycle of an
+       ``ABORT``. Control flags the frame before the boundary ``ABORTED`` and
+       it gets headers only, although it has all its samples.
+     - medium
+     - The framer reports a frame's end when channel 0 accepts the beat with
+       its last sample, and an abort after that only stops the next frame.
+     - ``top_abort_start``, ``ingest_abort_cases``
+   * - DR23
+     - A frame is skipped while the mapper is one symbol ahead. Its reference
+       packets fill the store and hold the mapper until the next frame is
+       needed, so that frame drops 37 symbols.
+     - medium
+     - The divider learns the number of each skipped frame and drops its
+       packets as they arrive.
+     - ``top_frame_skip``, ``refdiv_skip``
+

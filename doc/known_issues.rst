@@ -48,10 +48,16 @@ Open points
   are not counted in that choice, and before layout the address nets of the
   large tilings fan out to up to 32 macros unbuffered, which are the worst
   paths of ``make synth``.
+* A skipped frame can hold the mapper for a whole frame (DR20). When the last
+  symbols of the frame before it were dropped after their references were
+  stored, those references fill the store and nothing frees them until the
+  next frame is needed, and the skipped frame's packets still wait for a free
+  slot although they are discarded. The frame after the skipped one then
+  drops symbols, which are counted; no data of two frames is mixed. The fix
+  is described in design_review.rst and has no test yet.
 * Stored references of a frame that is skipped after they arrived are freed
-  only when they reach the head of the reference store, so a full store can
-  hold the mapper briefly. ``REF_ERRORS`` also counts malformed packets of a
-  skipped frame.
+  only when they reach the head of the reference store. ``REF_ERRORS`` also
+  counts malformed packets of a skipped frame.
 * An ``ABORT`` written one cycle after the beat that starts a frame can still
   stop that frame from starting, because the framer judges the start at its
   first sample rather than at the port cycle. The specification names only
