@@ -1616,6 +1616,7 @@ module tb_isac #(
                             bit second_mapper, int lead_cycles = 0, bit probe_refusals = 0);
     lh_radio_synth synth;
     frame_rec planned[$];
+    lh_cfar_cfg_t run_cfar[$];
     int total;
     int first_seq;
     int markers_before;
@@ -1634,6 +1635,8 @@ module tb_isac #(
     total = 0;
     foreach (lengths[i]) begin
       frame_rec f;
+      // A skipped frame has no record, but its frame start still takes the commit
+      run_cfar.push_back(model_cfar);
       if (planned_skips.exists(next_seq)) begin
         total += lengths[i];
         next_seq++;
@@ -1661,7 +1664,7 @@ module tb_isac #(
     reg_write(REG_MARKER_OFFSET, 32'(scene.marker_offset));
     reg_write(REG_RANGE_START, 32'(range_starts[0]));
     reg_write(REG_FRAME_CFG, frame_cfg(lengths[0]));
-    write_detector(planned[0].cfar);
+    write_detector(run_cfar[0]);
     reg_write(REG_CTRL, CTRL_RUN_COMMIT);
     poll_enable = 1'b1;
     markers_before = marker_count;
@@ -1695,7 +1698,7 @@ module tb_isac #(
           wait_status(STATUS_COMMIT_BIT, 0, COMMIT_LIMIT, $sformatf("frame %0d to start", i - 1));
           reg_write(REG_RANGE_START, 32'(range_starts[i]));
           reg_write(REG_FRAME_CFG, frame_cfg(lengths[i]));
-          write_detector(planned[i].cfar);
+          write_detector(run_cfar[i]);
           reg_write(REG_CTRL, CTRL_RUN_COMMIT);
         end
         wait_status(STATUS_COMMIT_BIT, 0, COMMIT_LIMIT, "the last frame to start");
