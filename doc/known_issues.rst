@@ -28,6 +28,16 @@ Not yet run or not met
 * CI takes longer than its aim of half an hour on a loaded machine. The
   figure of the last clean run is in the README.
 
+Tests listed in dv/known_fails.txt
+----------------------------------
+
+* ``top_abort_start`` failed in the last full run because the latency
+  cross-check of the top-level scoreboard also ran on the frames that the
+  abort tests plan by hand, which have no watch of their last sample at the
+  ports. The check now runs only on watched frames, but the mended test had
+  not completed a run when this was written, so it stays listed until it
+  has.
+
 Open points
 -----------
 

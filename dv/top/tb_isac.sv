@@ -389,6 +389,7 @@ module tb_isac #(
     // Detection list
     lh_cfar_cfg_t cfar = CFAR_RESET;
     lh_cfar_model::det_t list_expected[$];
+    bit watched = 1'b0;
     longint first_channel_cycle = -1;
     longint last_beat = -1;
     longint channel_cycle[NUM_CH] = '{default: -1};
@@ -909,6 +910,7 @@ module tb_isac #(
       planned[i].last_beat = marker_beat + (longint'(planned[i].scene.marker_offset) +
           planned[i].scene.symbol_start(last) +
           longint'(planned[i].scene.cp_length(last) + FFT_N - 1)) / 2;
+      planned[i].watched = 1'b1;
       sample_watch.push_back(planned[i]);
     end
   endfunction
@@ -1436,6 +1438,8 @@ module tb_isac #(
              real'(LATENCY_TARGET) / CLOCK_HZ * 1.0e3);
     if (f.latency_target && longint'(latency) > LATENCY_TARGET)
       fail($sformatf("frame %0d: latency %0d clocks over the target", f.seq, latency));
+    // Frames planned by hand in the abort tests have no port watch
+    if (!f.watched) return;
     if (f.last_sample_cycle < 0) begin
       fail($sformatf("frame %0d: the last sample was not seen at the ports", f.seq));
       return;

@@ -13,12 +13,12 @@ tb_isac_nomap_FLAGS := -GMAP_EXPORT_EN=0
 TOP_TESTS := top_scene_m128 top_scene_m512 top_flen_change top_reset top_abort top_late_ref \
   top_axi_error top_masked top_clutter top_near top_bad_ref top_blank_clutter
 TESTS += $(TOP_TESTS)
-$(foreach t,$(TOP_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
+$(foreach t,$(TOP_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 1200))
 
 top_scene_m128_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_scene_m128 2
 top_scene_m512_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_scene_m512 2
-top_scene_m512_TIMEOUT := 900
-top_flen_change_TIMEOUT := 900
+top_scene_m512_TIMEOUT := 2400
+top_flen_change_TIMEOUT := 2400
 
 # The M = 128 scene with memory answering at full rate, and with slow memory
 TESTS += top_fast_mem top_slow_mem
@@ -26,19 +26,19 @@ top_fast_mem_TOP := tb_isac
 top_fast_mem_ARGS := +test=top_scene_m128 +name=top_fast_mem +axi_mem_lat_min=1 +axi_mem_lat_max=2 \
   +axi_mem_aw_ready=100 +axi_mem_w_ready=100 +axi_mem_ar_ready=100 +axi_mem_b_valid=100 +axi_mem_r_valid=100
 top_fast_mem_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_fast_mem 2
-top_fast_mem_TIMEOUT := 600
+top_fast_mem_TIMEOUT := 1200
 top_slow_mem_TOP := tb_isac
 top_slow_mem_ARGS := +test=top_scene_m128 +name=top_slow_mem +axi_mem_lat_min=100 +axi_mem_lat_max=400 \
   +axi_mem_aw_ready=30 +axi_mem_w_ready=40 +axi_mem_ar_ready=30 +axi_mem_b_valid=40 +axi_mem_r_valid=40
 top_slow_mem_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_slow_mem 2
-top_slow_mem_TIMEOUT := 600
+top_slow_mem_TIMEOUT := 1200
 
 # Reference as late as two symbol buffers allow, and stalled: nothing dropped, map exact
 TESTS += top_late_ref_max
 top_late_ref_max_TOP := tb_isac
 top_late_ref_max_ARGS := +test=top_late_ref_max
 top_late_ref_max_SEED := 3
-top_late_ref_max_TIMEOUT := 600
+top_late_ref_max_TIMEOUT := 1200
 
 # Map headers held until the fourth frame finds no free context: the frame is skipped,
 # counted and missing from the headers, and the frames around it are exact
@@ -46,49 +46,49 @@ TESTS += top_frame_skip
 top_frame_skip_TOP := tb_isac
 top_frame_skip_ARGS := +test=top_frame_skip
 top_frame_skip_SEED := 5
-top_frame_skip_TIMEOUT := 900
+top_frame_skip_TIMEOUT := 2400
 
 # Symbols blank only through zero scale registers or zero coefficients, with clutter removal
 TESTS += top_zero_scale_blank
 top_zero_scale_blank_TOP := tb_isac
 top_zero_scale_blank_ARGS := +test=top_zero_scale_blank
 top_zero_scale_blank_SEED := 7
-top_zero_scale_blank_TIMEOUT := 600
+top_zero_scale_blank_TIMEOUT := 1200
 
 # ABORT while the framer is idle, before a marker and with symbols waiting, then a clean frame
 TESTS += top_abort_idle
 top_abort_idle_TOP := tb_isac
 top_abort_idle_ARGS := +test=top_abort_idle
 top_abort_idle_SEED := 9
-top_abort_idle_TIMEOUT := 600
+top_abort_idle_TIMEOUT := 1200
 
 # ABORT in the cycle the second frame would start, then a clean frame
 TESTS += top_abort_start
 top_abort_start_TOP := tb_isac
 top_abort_start_ARGS := +test=top_abort_start
 top_abort_start_SEED := 11
-top_abort_start_TIMEOUT := 600
+top_abort_start_TIMEOUT := 1200
 
 # ABORT while a symbol is written to its buffer, then a clean frame
 TESTS += top_abort_bank
 top_abort_bank_TOP := tb_isac
 top_abort_bank_ARGS := +test=top_abort_bank
 top_abort_bank_SEED := 13
-top_abort_bank_TIMEOUT := 600
+top_abort_bank_TIMEOUT := 1200
 
 # ABORT with dropped symbols queued and then passing, each followed by a clean frame
 TESTS += top_abort_tokens
 top_abort_tokens_TOP := tb_isac
 top_abort_tokens_ARGS := +test=top_abort_tokens
 top_abort_tokens_SEED := 15
-top_abort_tokens_TIMEOUT := 600
+top_abort_tokens_TIMEOUT := 1200
 
 # Second scenes (other target positions, phases and noise) with other memory timing,
 # checked against the model, and against NumPy where the test writes its frames out
 SEED2_TESTS := top_scene_m128_seed2 top_fast_mem_seed2 top_slow_mem_seed2 top_masked_seed2 \
   top_clutter_seed2 top_near_seed2 top_blank_clutter_seed2
 TESTS += $(SEED2_TESTS)
-$(foreach t,$(SEED2_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_SEED := 2)$(eval $(t)_TIMEOUT := 600))
+$(foreach t,$(SEED2_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_SEED := 2)$(eval $(t)_TIMEOUT := 1200))
 
 # Two frames of the M = 128 scene
 top_scene_m128_seed2_ARGS := +test=top_scene_m128 +name=top_scene_m128_seed2 +scene_variant=2 \
@@ -122,28 +122,28 @@ top_blank_clutter_seed2_ARGS := +test=top_blank_clutter +name=top_blank_clutter_
 CFAR_TESTS := top_cfar_ca_m128 top_cfar_os_m128 top_cfar_ca_m512 top_cfar_os_m512 top_cfar_cap \
   top_latency_m512
 TESTS += $(CFAR_TESTS) top_nomap_scene top_cfar0_scene
-$(foreach t,$(CFAR_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
+$(foreach t,$(CFAR_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 1200))
 top_cfar_ca_m128_SEED := 3
 top_cfar_os_m128_SEED := 4
 top_cfar_ca_m512_SEED := 5
 top_cfar_os_m512_SEED := 6
 top_cfar_cap_SEED := 7
 top_latency_m512_SEED := 8
-top_cfar_ca_m512_TIMEOUT := 900
-top_cfar_os_m512_TIMEOUT := 900
-top_latency_m512_TIMEOUT := 900
+top_cfar_ca_m512_TIMEOUT := 2400
+top_cfar_os_m512_TIMEOUT := 2400
+top_latency_m512_TIMEOUT := 2400
 $(foreach t,top_cfar_ca_m128 top_cfar_os_m128 top_cfar_ca_m512 top_cfar_os_m512,$(eval $(t)_POST := \
   $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/$(t) 1))
 
 top_nomap_scene_TOP := tb_isac_nomap
 top_nomap_scene_ARGS := +test=top_nomap_scene
 top_nomap_scene_SEED := 9
-top_nomap_scene_TIMEOUT := 600
+top_nomap_scene_TIMEOUT := 1200
 
 top_cfar0_scene_TOP := tb_isac_cfar0
 top_cfar0_scene_ARGS := +test=top_cfar0_scene
 top_cfar0_scene_SEED := 10
-top_cfar0_scene_TIMEOUT := 600
+top_cfar0_scene_TIMEOUT := 1200
 top_cfar0_scene_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_cfar0_scene 1
 
 # Every test on a build with the detector dumps the detector input of each

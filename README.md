@@ -89,9 +89,14 @@ Each figure is printed on a `MEASURE` line of the test's log.
 | Peak bins of the three targets | exact | exact at M = 128 and 512 | `make run-top_scene_m128`, `make run-top_scene_m512` |
 | Peak-to-noise against the NumPy periodogram | within 0.5 dB | within 0.01 dB | `make run-top_scene_m128` |
 | Largest cell error against the double-precision model | within the bound of the specification | 9.2e-6 of the peak cell | `make run-top_scene_m128` |
-| Last sample to map header, M = 512 | 2.5 ms applies to the detection list | 532,300 clocks (1.73 ms) | `make run-top_scene_m512` |
-| Last sample to map header, M = 128 | as above | 137,200 clocks (0.45 ms) | `make run-top_scene_m128` |
+| Last sample to list header, M = 512, random memory latency and backpressure | within 2.5 ms | LIST512 | `make run-top_latency_m512` |
+| Last sample to list header, M = 128 | within 2.5 ms | 0.450 ms | `make run-top_scene_m128` |
+| Three-target scene, detection list | the three targets at their exact bins and nothing else | exact, cell average and ordered statistic, M = 128 and 512 | `make run-top_cfar_ca_m128`, `run-top_cfar_os_m128`, `run-top_cfar_ca_m512`, `run-top_cfar_os_m512` |
+| More detections than `DET_CAP` | exactly `DET_CAP` entries, `OVERFLOW` and its interrupt | as required (40 of 3,505) | `make run-top_cfar_cap` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,042 ps, ICG enables +2,473 ps | `make synth` |
 | Engine accuracy, random full-scale blocks | none stated | 67.8 dB signal to quantisation noise | `make run-xform_engine` |
 
-The detection list is not built, so the 2.5 ms requirement is not measured.
-The latency above is to the acknowledgement of the map header.
+The list latency is measured at the ports, from the last sample of the frame
+accepted on all four channels to the write response of the final list
+header. A clean run of `make ci` (`.ci/run` on a fresh clone, 8 cores) took
+CITIME.
