@@ -99,7 +99,7 @@ Each figure is printed on a `MEASURE` line of the test's log.
 The list latency is measured at the ports, from the last sample of the frame
 accepted on all four channels to the write response of the final list
 header. The last `.ci/run` on a fresh clone (8 cores, shared with other
-work) had run lint, elab, 147 tests and the proofs after about 90 minutes; the
+work) had run lint, elab, 147 tests and the proofs after about 55 minutes; the
 mutation rows had not finished. That is over the half-hour aim, most of it in
 the C++ compile of the three top-level testbench builds and the 512-symbol
 tests with coverage on.
