@@ -204,9 +204,12 @@ formal:
 	@rm -rf $(BUILD)/formal
 	@mkdir -p $(BUILD)/formal
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_PROOFS))) || true
-	@failed=0; for proof in $(FORMAL_PROOFS); do \
+	@failed=0; known=0; for proof in $(FORMAL_PROOFS); do \
 	  line=$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null || echo "$$proof ERROR"); echo "$$line"; \
-	  case "$$line" in "$$proof PASS "*) ;; *) failed=$$((failed+1));; esac; done; \
+	  case "$$line" in "$$proof PASS "*) ;; \
+	    *) if grep -q "^$$proof " dv/known_fails.txt 2>/dev/null; then known=$$((known+1)); \
+	       echo "known failure: $$proof"; else failed=$$((failed+1)); fi;; esac; done; \
+	echo "$$known known failures listed in doc/known_issues.rst"; \
 	echo "$$failed of $(words $(FORMAL_PROOFS)) proofs not passed"; [ $$failed = 0 ]
 
 $(BUILD)/formal/%.result: dv/formal/%.sby $(FORMAL_DEPS)

@@ -28,8 +28,8 @@ Not yet run or not met
 * CI takes longer than its aim of half an hour on a loaded machine. The
   figure of the last clean run is in the README.
 
-Tests listed in dv/known_fails.txt
-----------------------------------
+Tests and proofs listed in dv/known_fails.txt
+---------------------------------------------
 
 * ``top_abort_start`` failed in the last full run because the latency
   cross-check of the top-level scoreboard also ran on the frames that the
@@ -37,6 +37,13 @@ Tests listed in dv/known_fails.txt
   ports. The check now runs only on watched frames, but the mended test had
   not completed a run when this was written, so it stays listed until it
   has.
+* The proof ``ingest_bank_owner`` of ``make formal`` is undecided (UNKNOWN).
+  It was written as an unbounded k-induction before the framer learned to end
+  a frame early when an abort comes after the frame's last beat, and two of
+  its helper lemmas about the framer state (an open frame implies the running
+  state, and the symbol counter rule) fail in the induction step with the
+  current framer. The ownership property itself is still checked in
+  simulation by the bind file in the ingest and top-level testbenches.
 
 Open points
 -----------
