@@ -26,7 +26,7 @@ Not yet run or not met
   group that held data. The progress bounds (16 cycles) are upper bounds that
   were found to hold, not tight ones, and have no simulation copy.
 * CI takes longer than its aim of half an hour on a loaded machine. The
-  figure of the last clean run is in the README.
+  figure of the last run is in the README.
 
 Tests and proofs listed in dv/known_fails.txt
 ---------------------------------------------
