@@ -89,7 +89,7 @@ Each figure is printed on a `MEASURE` line of the test's log.
 | Peak bins of the three targets | exact | exact at M = 128 and 512 | `make run-top_scene_m128`, `make run-top_scene_m512` |
 | Peak-to-noise against the NumPy periodogram | within 0.5 dB | within 0.01 dB | `make run-top_scene_m128` |
 | Largest cell error against the double-precision model | within the bound of the specification | 9.2e-6 of the peak cell | `make run-top_scene_m128` |
-| Last sample to list header, M = 512, continuous input, random memory latency and backpressure | within 2.5 ms | 1.744 ms (535,779 clocks) | `make run-top_cfar_ca_m512`, `make run-top_cfar_os_m512` |
+| Last sample to list header, M = 512, continuous input, random memory latency and backpressure | within 2.5 ms | 1.744 ms over two frames | `make run-top_latency_m512` (also `run-top_cfar_ca_m512`, `run-top_cfar_os_m512`) |
 | Last sample to list header, M = 128 | within 2.5 ms | 0.450 ms | `make run-top_scene_m128` |
 | Three-target scene, detection list | the three targets at their exact bins and nothing else | exact, cell average and ordered statistic, M = 128 and 512 | `make run-top_cfar_ca_m128`, `run-top_cfar_os_m128`, `run-top_cfar_ca_m512`, `run-top_cfar_os_m512` |
 | More detections than `DET_CAP` | exactly `DET_CAP` entries, `OVERFLOW` and its interrupt | as required (40 of 3,505) | `make run-top_cfar_cap` |
