@@ -166,7 +166,7 @@ SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/lh_isac/base
 SYNTH_CORES ?= 2
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(SYNTH_DIR))/syn/config.mk NUM_CORES=$(SYNTH_CORES)
-SYNTH_MACROS := $(shell sed -n 's/^LH_RAM_MACROS *+*= *//p' syn/config.mk)
+SYNTH_MACROS := $(shell sed -n 's/^LH_RAM_MACROS *+*= *//p' syn/config.mk 2>/dev/null)
 SYNTH_PLATFORM_FILES := $(foreach macro,$(SYNTH_MACROS),lef/$(macro).lef lib/NLDM/$(macro).lib) \
   yoSys/cells_clkgate_R.v
 
