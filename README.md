@@ -99,7 +99,9 @@ Each figure is printed on a `MEASURE` line of the test's log.
 The list latency is measured at the ports, from the last sample of the frame
 accepted on all four channels to the write response of the final list
 header. The last `.ci/run` on a fresh clone (8 cores, shared with other
-work) had run lint, elab, 147 tests and the proofs after about 55 minutes; the
-mutation rows had not finished. That is over the half-hour aim, most of it in
-the C++ compile of the three top-level testbench builds and the 512-symbol
-tests with coverage on.
+work) took 60 minutes: 147 tests passed and 3 failed (two wall-clock limits
+under coverage and one testbench slip, all mended or listed since), the
+mutation rows gave 27 killed, 5 proved equivalent and the 2 waivers, and 9 of
+10 proofs passed (the tenth is listed in the known issues). That is over the
+half-hour aim, most of it in the C++ compile of the three top-level testbench
+builds and the 512-symbol tests with coverage on.
