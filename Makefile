@@ -51,16 +51,19 @@ endif
 
 all: lint elab test
 
-# What CI runs. The proofs run beside the suite, and the mutation runs come
-# last so that their builds find the suite's objects in the compiler cache.
+# What CI runs. The proofs run beside the suite, the coverage report reads
+# the suite's own data (the same as make coverage without a second pass), and
+# the mutation runs come last so that their builds find the suite's objects in
+# the compiler cache.
 ci: lint elab
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 & formal_pid=$$!; \
 	  $(MAKE) --no-print-directory test; test_rc=$$?; \
+	  $(MAKE) --no-print-directory coverage-report; coverage_rc=$$?; \
 	  $(MAKE) --no-print-directory mutants; mutants_rc=$$?; \
 	  wait $$formal_pid; formal_rc=$$?; cat $(BUILD)/formal.log; \
-	  echo "ci: test $$test_rc, mutants $$mutants_rc, formal $$formal_rc"; \
-	  [ $$test_rc = 0 ] && [ $$mutants_rc = 0 ] && [ $$formal_rc = 0 ]
+	  echo "ci: test $$test_rc, coverage $$coverage_rc, mutants $$mutants_rc, formal $$formal_rc"; \
+	  [ $$test_rc = 0 ] && [ $$coverage_rc = 0 ] && [ $$mutants_rc = 0 ] && [ $$formal_rc = 0 ]
 
 lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILDS)))
 
