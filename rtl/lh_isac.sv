@@ -395,6 +395,8 @@ module lh_isac
       .i_framer_running(framer_running || sym_valid || xform_busy),
       .i_skip_valid    (frame_skipped),
       .i_skip_frame    (skip_frame),
+      .i_tok_valid     (tok_valid),
+      .i_tok_tag       (tok_tag),
       .i_need_valid    (need_valid),
       .i_need_frame    (need_frame),
       .i_need_sym      (need_sym),

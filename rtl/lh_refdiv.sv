@@ -22,6 +22,9 @@ module lh_refdiv
     input logic                   i_skip_valid,
     input logic [RUN_FRAME_W-1:0] i_skip_frame,
 
+    input logic        i_tok_valid,
+    input lh_sym_tag_t i_tok_tag,
+
     input  logic                   i_need_valid,
     input  logic [RUN_FRAME_W-1:0] i_need_frame,
     input  logic [      SYM_W-1:0] i_need_sym,
@@ -78,13 +81,16 @@ module lh_refdiv
   lh_cplx_t [LANES-1:0] s1_y_r;
   logic [LANE_W-1:0] block_count_r;
 
-  // Reference store and pairing
+  // Reference store and pairing. The closing entry of an abort is not a symbol.
+  logic tok_passed;
   logic [SLOT_W-1:0] take_slot;
   logic slot_free;
   logic [SLOT_W-1:0] use_slot;
   logic ref_rd_en;
   logic [LANES*16-1:0] ref_rd_data;
   logic [SLOTS-1:0] slot_live;
+
+  assign tok_passed = i_tok_valid && !i_tok_tag.abort;
 
   lh_refdiv_store u_store (
       .i_clk           (i_clk),
@@ -99,6 +105,9 @@ module lh_refdiv
       .i_framer_running(i_framer_running),
       .i_skip_valid    (i_skip_valid),
       .i_skip_frame    (i_skip_frame),
+      .i_tok_valid     (tok_passed),
+      .i_tok_frame     (i_tok_tag.frame),
+      .i_tok_sym       (i_tok_tag.sym),
       .i_need_valid    (i_need_valid),
       .i_need_frame    (i_need_frame),
       .i_need_sym      (i_need_sym),
@@ -158,6 +167,9 @@ module lh_refdiv
   // Symbol, frame-last and blank bits of the tag are for later units
   logic unused_tag_bits;
   assign unused_tag_bits = ^{i_eng_tag.sym, i_eng_tag.last, i_eng_tag.blank};
+
+  logic unused_tok_bits;
+  assign unused_tok_bits = ^{i_tok_tag.ctx, i_tok_tag.last, i_tok_tag.token};
 
   // Four blocks per reference, then its slot is freed
   assign ref_rd_en = s1_valid_r && !taken_empty;

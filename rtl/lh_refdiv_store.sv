@@ -4,8 +4,9 @@
 // untaken slot is compared with the symbol the scheduler needs to answer
 // ready, lost or drop. A taken slot stays busy until the datapath frees it.
 // Packets of received frames that the framer skipped are checked and dropped
-// without a slot, and slots that a frame filled before it was skipped are
-// freed when they reach the head.
+// without a slot, even while every slot is in use. Slots that a frame filled
+// before it was skipped, and slots of symbols the scheduler passed as tokens,
+// are freed when they reach the head.
 module lh_refdiv_store
   import lh_pkg::*;
 #(
@@ -30,6 +31,10 @@ module lh_refdiv_store
 
     input logic                   i_skip_valid,
     input logic [RUN_FRAME_W-1:0] i_skip_frame,
+
+    input logic                   i_tok_valid,
+    input logic [RUN_FRAME_W-1:0] i_tok_frame,
+    input logic [      SYM_W-1:0] i_tok_sym,
 
     input  logic                   i_need_valid,
     input  logic [RUN_FRAME_W-1:0] i_need_frame,
@@ -121,6 +126,14 @@ module lh_refdiv_store
                             RUN_FRAME_W'(skip_last_r - skip_first_r));
   endfunction
 
+  // Last symbol the scheduler passed as a token. Tokens count only after a
+  // need of the current run, because tokens of an aborted run can still pass
+  // after ENABLE rises again.
+  logic tok_armed_r;
+  logic passed_valid_r;
+  logic [RUN_FRAME_W-1:0] passed_frame_r;
+  logic [SYM_W-1:0] passed_sym_r;
+
   logic [31:0] low_half_r;
   logic wr_en_r;
   logic [SLOT_W-1:0] wr_slot_r;
@@ -142,7 +155,11 @@ module lh_refdiv_store
   logic beat_level_err;
   logic beat_live;
   logic packet_start;
+  logic [RUN_FRAME_W-1:0] new_frame;
+  logic skip_same;
+  logic skip_new;
   logic [RUN_FRAME_W-1:0] packet_frame;
+  logic start_discard;
   logic beat_discard;
 
   assign enable_rise = i_enable && !enable_r;
@@ -158,7 +175,21 @@ module lh_refdiv_store
   // is not dropped in the gap between one take and the next need.
   assign idle = !i_enable && !i_framer_running && !i_need_valid && !any_taken;
   assign storing = started_r || armed_r;
-  assign can_store = in_packet_r || (state_r[fill_ptr_r] == SLOT_FREE);
+
+  // A packet start is decided from registers, and TUSER only selects between
+  // the current and the next frame, to keep the path from the port short.
+  assign packet_start = !in_packet_r || i_ref_tuser;
+  assign new_frame = started_r ? cur_frame_r + 1'b1 : '0;
+  assign skip_same = frame_skipped(cur_frame_r);
+  assign skip_new = frame_skipped(new_frame);
+  assign packet_frame = i_ref_tuser ? new_frame : cur_frame_r;
+  assign start_discard = i_ref_tuser ? skip_new : skip_same;
+  assign beat_discard = packet_start ? start_discard : discard_r;
+
+  // A discarded packet needs no slot. A TUSER that cuts a kept packet short
+  // reuses that packet's slot.
+  assign can_store = !packet_start || start_discard || (state_r[fill_ptr_r] == SLOT_FREE) ||
+      (in_packet_r && !discard_r);
 
   always_comb begin
     o_ref_tready = 1'b0;
@@ -176,20 +207,25 @@ module lh_refdiv_store
   assign beat_clean = {clean_subcarrier(sc_high), clean_subcarrier(sc_low)};
   assign beat_level_err = level_error(sc_low) || level_error(sc_high);
   assign beat_live = (beat_clean[15:0] != '0) || (beat_clean[31:16] != '0);
-  assign packet_start = !in_packet_r || i_ref_tuser;
-  assign packet_frame = i_ref_tuser ? (started_r ? cur_frame_r + 1'b1 : '0) : cur_frame_r;
-  assign beat_discard = packet_start ? frame_skipped(packet_frame) : discard_r;
 
   // Pairing with the scheduler
   logic head_ready;
   pos_order_e head_order;
   pos_order_e stream_order;
+  logic head_passed;
+  logic stream_passed;
 
   assign head_ready = (state_r[head_ptr_r] == SLOT_READY);
   assign head_order = compare_pos(
       slot_frame_r[head_ptr_r], slot_sym_r[head_ptr_r], i_need_frame, i_need_sym
   );
   assign stream_order = compare_pos(cur_frame_r, cur_sym_r, i_need_frame, i_need_sym);
+  assign head_passed = passed_valid_r && (compare_pos(
+      slot_frame_r[head_ptr_r], slot_sym_r[head_ptr_r], passed_frame_r, passed_sym_r
+  ) != POS_AFTER);
+  assign stream_passed = started_r && (compare_pos(
+      cur_frame_r, cur_sym_r, passed_frame_r, passed_sym_r
+  ) == POS_AFTER);
 
   always_comb begin
     o_ref_ready = 1'b0;
@@ -253,7 +289,7 @@ module lh_refdiv_store
       state_nxt[head_ptr_r] = SLOT_TAKEN;
       head_ptr_nxt = head_ptr_r + 1'b1;
     end else if (head_ready && ((i_need_valid && head_order == POS_BEFORE) ||
-                                slot_dead_r[head_ptr_r])) begin
+                                slot_dead_r[head_ptr_r] || head_passed)) begin
       state_nxt[head_ptr_r] = SLOT_FREE;
       head_ptr_nxt = head_ptr_r + 1'b1;
     end
@@ -267,7 +303,7 @@ module lh_refdiv_store
           end
         end
         head_ptr_nxt = fill_ptr_r;
-      end else if (in_packet_r) begin
+      end else if (in_packet_r && !discard_r) begin
         state_nxt[fill_ptr_r] = SLOT_FREE;
       end
       armed_nxt = enable_rise;
@@ -276,7 +312,7 @@ module lh_refdiv_store
     end else if (accept && storing_beat) begin
       // A TUSER inside a packet cuts it short
       if (in_packet_r && i_ref_tuser) begin
-        state_nxt[fill_ptr_r] = SLOT_FREE;
+        if (!discard_r) state_nxt[fill_ptr_r] = SLOT_FREE;
         error_nxt = 1'b1;
       end
 
@@ -322,7 +358,7 @@ module lh_refdiv_store
           end
           if (level_err_nxt) error_nxt = 1'b1;
         end else begin
-          state_nxt[fill_ptr_r] = SLOT_FREE;
+          if (!beat_discard) state_nxt[fill_ptr_r] = SLOT_FREE;
           error_nxt = 1'b1;
         end
       end
@@ -384,6 +420,32 @@ module lh_refdiv_store
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) slot_dead_r <= '0;
     else slot_dead_r <= slot_dead_nxt;
+  end
+
+  // The passed position is forgotten once the stream is past it and no slot
+  // at or before it is left, because run frame numbers wrap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tok_armed_r <= 1'b0;
+      passed_valid_r <= 1'b0;
+    end else if (enable_rise || i_abort) begin
+      tok_armed_r <= 1'b0;
+      passed_valid_r <= 1'b0;
+    end else begin
+      if (i_need_valid) tok_armed_r <= 1'b1;
+      if (i_tok_valid && tok_armed_r) begin
+        passed_valid_r <= 1'b1;
+      end else if (stream_passed && !(head_ready && head_passed)) begin
+        passed_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tok_valid && tok_armed_r) begin
+      passed_frame_r <= i_tok_frame;
+      passed_sym_r   <= i_tok_sym;
+    end
   end
 
   // Slot tags are only read while the slot holds a packet
@@ -463,10 +525,43 @@ module lh_refdiv_store
       wr_en_r && i_rd_en |-> wr_slot_r != i_rd_slot);
   a_start_on_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept && storing_beat && !in_packet_r |-> state_r[fill_ptr_r] == SLOT_FREE);
-  a_discard_keeps_free :
+      accept && storing_beat && packet_start && !beat_discard && !(in_packet_r && !discard_r)
+      |-> state_r[fill_ptr_r] == SLOT_FREE);
+
+  // Only a kept packet fills a slot, and only the one at the fill pointer
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_check
+    a_filling_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[slot] == SLOT_FILLING |->
+        in_packet_r && !discard_r && fill_ptr_r == SLOT_W'(slot));
+  end
+
+  // A discarded packet leaves the slot at the fill pointer as it found it
+  a_discard_keeps_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_packet_r && discard_r |-> state_r[fill_ptr_r] == SLOT_FREE);
+      in_packet_r && discard_r && !(accept && i_ref_tuser && !start_discard) &&
+      !enable_rise && !i_abort && !(i_free && i_free_slot == fill_ptr_r) &&
+      !(head_ready && head_ptr_r == fill_ptr_r) |-> state_nxt[fill_ptr_r] == state_r[fill_ptr_r]);
+
+  // Packets of a skipped frame never wait for a slot
+  a_discard_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ref_tvalid && storing && packet_start && start_discard && !enable_rise && !i_abort
+      |-> o_ref_tready);
+
+  // The scheduler needs only symbols after the last token, so a passed slot
+  // never pairs and leaves the head in the next cycle
+  pos_order_e need_order;
+  assign need_order = compare_pos(i_need_frame, i_need_sym, passed_frame_r, passed_sym_r);
+
+  a_need_after_token :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_need_valid && passed_valid_r |-> need_order == POS_AFTER);
+  a_passed_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_ready |-> !head_passed);
+  a_passed_freed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_ready && head_passed && !flush |-> head_ptr_nxt != head_ptr_r);
   a_ready_not_skipped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_ready |-> !frame_skipped(
       i_need_frame
