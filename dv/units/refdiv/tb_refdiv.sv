@@ -39,6 +39,8 @@ module tb_refdiv;
   logic framer_running;
   logic skip_valid;
   logic [RUN_FRAME_W-1:0] skip_frame;
+  logic tok_valid;
+  lh_sym_tag_t tok_tag;
   logic need_valid;
   logic [RUN_FRAME_W-1:0] need_frame;
   logic [SYM_W-1:0] need_sym;
@@ -81,6 +83,8 @@ module tb_refdiv;
       .i_framer_running(framer_running),
       .i_skip_valid    (skip_valid),
       .i_skip_frame    (skip_frame),
+      .i_tok_valid     (tok_valid),
+      .i_tok_tag       (tok_tag),
       .i_need_valid    (need_valid),
       .i_need_frame    (need_frame),
       .i_need_sym      (need_sym),
@@ -257,8 +261,11 @@ module tb_refdiv;
   int sent_level_error_syms = 0;
   int sent_bad_packets = 0;
   int ref_error_count = 0;
+  RefPacket mapper_packet;
+  longint accepted_beats = 0;
 
   always @(posedge clk) if (rst_n && ref_error) ref_error_count++;
+  always @(posedge clk) if (ref_tvalid && ref_tready) accepted_beats <= accepted_beats + 1;
 
   task automatic send_beat(input logic [31:0] data, input bit last, input bit user);
     while ($urandom_range(
@@ -292,6 +299,7 @@ module tb_refdiv;
       end else begin
         RefPacket p;
         p = mapper_q.pop_front();
+        mapper_packet = p;
         mapper_busy = 1'b1;
         for (int b = 0; b < p.beats && !mapper_cut; b++) begin
           logic [31:0] data;
@@ -691,6 +699,8 @@ module tb_refdiv;
     framer_running = 1'b0;
     skip_valid = 1'b0;
     skip_frame = '0;
+    tok_valid = 1'b0;
+    tok_tag = '0;
     need_valid = 1'b0;
     need_frame = '0;
     need_sym = '0;
@@ -1025,6 +1035,259 @@ module tb_refdiv;
     check_error_count("skip");
   endtask
 
+  // The scheduler passes a dropped symbol as a token
+  task automatic pass_token(int frame, int sym, bit abort_entry = 1'b0);
+    @(negedge clk);
+    tok_valid = 1'b1;
+    tok_tag = '0;
+    tok_tag.frame = RUN_FRAME_W'(frame);
+    tok_tag.sym = SYM_W'(sym);
+    tok_tag.token = !abort_entry;
+    tok_tag.abort = abort_entry;
+    @(negedge clk);
+    tok_valid = 1'b0;
+  endtask
+
+  // No beat is taken for a while although the mapper offers one
+  task automatic expect_mapper_held(string where);
+    longint taken;
+    @(negedge clk);
+    taken = accepted_beats;
+    repeat (3 * BEATS) @(negedge clk);
+    if (!mapper_busy || accepted_beats != taken) begin
+      fail($sformatf("%s: mapper not held", where));
+    end
+  endtask
+
+  task automatic wait_mapper_on(RefPacket p, int beats_in, string where);
+    longint start;
+    int wait_cycles = 0;
+    while (mapper_packet != p || !mapper_busy) begin
+      @(negedge clk);
+      if (++wait_cycles > 12 * BEATS * 4) begin
+        fail($sformatf("%s: mapper never reached frame %0d symbol %0d", where, p.frame, p.sym));
+        return;
+      end
+    end
+    start = accepted_beats;
+    while (accepted_beats < start + beats_in) begin
+      @(negedge clk);
+      if (++wait_cycles > 12 * BEATS * 4) begin
+        fail($sformatf("%s: frame %0d symbol %0d not taken", where, p.frame, p.sym));
+        return;
+      end
+    end
+  endtask
+
+  task automatic test_skip_drops();
+    RefPacket p[$];
+    RefPacket q[$];
+    RefPacket mid;
+    start_run();
+    framer_running = 1'b1;
+    run_frame(0, 2, 0, 0);
+
+    // Symbols 2 to 5 of frame 0 are dropped as tokens after their references
+    // filled the store, and frame 1 is skipped. Frame 1 passes through a full
+    // store, frame 2 waits until the tokens free the slots.
+    for (int s = 2; s < 6; s++) push_packet(mixed_packet(0, s, 1'b0, 0));
+    wait_mapper_idle();
+    skip(1);
+    for (int s = 0; s < 8; s++) push_packet(mixed_packet(1, s, s == 0, 0));
+    expect_mapper_free("skipped frame behind four dropped symbols");
+    for (int s = 0; s < 3; s++) begin
+      p.push_back(mixed_packet(2, s, s == 0, 0));
+      push_packet(p[s]);
+    end
+    expect_mapper_held("store full before the tokens");
+    for (int s = 2; s < 6; s++) begin
+      pass_token(0, s);
+      repeat ($urandom_range(0, 40)) @(negedge clk);
+    end
+    expect_mapper_free("tokens of the dropped symbols");
+    for (int s = 0; s < 3; s++) expect_symbol(2, s, 1, p[s], 1'b1);
+
+    // A token that passes while its packet is stored frees the slot once the
+    // packet is complete
+    p.delete();
+    for (int s = 0; s < 2; s++) p.push_back(mixed_packet(3, s, s == 0, 0));
+    push_packet(p[0]);
+    expect_symbol(3, 0, 2, p[0], 1'b1);
+    push_packet(p[1]);
+    wait_mapper_on(p[1], 100, "token during its packet");
+    pass_token(3, 1);
+    p.delete();
+    for (int s = 2; s < 6; s++) begin
+      p.push_back(mixed_packet(3, s, 1'b0, 0));
+      push_packet(p[s-2]);
+    end
+    expect_mapper_free("token during its packet");
+    for (int s = 2; s < 6; s++) expect_symbol(3, s, 2, p[s-2], 1'b1);
+
+    // A reference that arrives after its token is dropped from the head
+    pass_token(3, 6);
+    push_packet(mixed_packet(3, 6, 1'b0, 0));
+    p.delete();
+    for (int s = 7; s < 11; s++) begin
+      p.push_back(mixed_packet(3, s, 1'b0, 0));
+      push_packet(p[s-7]);
+    end
+    expect_mapper_free("reference after its token");
+    for (int s = 7; s < 11; s++) expect_symbol(3, s, 2, p[s-7], 1'b1);
+
+    // Frame 5 is skipped while the tokens of frame 4 pass and while its first
+    // packet is stored, which that slot then frees from the head
+    p.delete();
+    p.push_back(mixed_packet(4, 0, 1'b1, 0));
+    push_packet(p[0]);
+    expect_symbol(4, 0, 0, p[0], 1'b1);
+    p.delete();
+    for (int s = 1; s < 5; s++) push_packet(mixed_packet(4, s, 1'b0, 0));
+    wait_mapper_idle();
+    pass_token(4, 1);
+    mid = mixed_packet(5, 0, 1'b1, 0);
+    push_packet(mid);
+    for (int s = 1; s < 8; s++) push_packet(mixed_packet(5, s, 1'b0, 0));
+    wait_mapper_on(mid, 200, "skip during the drops");
+    @(negedge clk);
+    skip_valid = 1'b1;
+    skip_frame = RUN_FRAME_W'(5);
+    tok_valid = 1'b1;
+    tok_tag = '0;
+    tok_tag.frame = RUN_FRAME_W'(4);
+    tok_tag.sym = SYM_W'(2);
+    tok_tag.token = 1'b1;
+    @(negedge clk);
+    skip_valid = 1'b0;
+    tok_valid  = 1'b0;
+    repeat (100) @(negedge clk);
+    pass_token(4, 3);
+    pass_token(4, 4);
+    expect_mapper_free("skip during the drops");
+    for (int s = 0; s < 4; s++) begin
+      p.push_back(mixed_packet(6, s, s == 0, 0));
+      push_packet(p[s]);
+    end
+    expect_mapper_free("frame after the skip during the drops");
+    for (int s = 0; s < 4; s++) expect_symbol(6, s, 0, p[s], 1'b1);
+
+    // Malformed packets of a skipped frame, one cut short by the next frame,
+    // leave a full store of needed references alone. The next frame waits
+    // for a slot.
+    p.delete();
+    q.delete();
+    for (int s = 0; s < 4; s++) begin
+      p.push_back(mixed_packet(7, s, s == 0, 0));
+      push_packet(p[s]);
+    end
+    wait_mapper_idle();
+    skip(8);
+    for (int s = 0; s < 4; s++) q.push_back(mixed_packet(8, s, s == 0, 0));
+    q[1].beats = 300;
+    q[3].beats = 200;
+    q[3].tlast_on_end = 1'b0;
+    foreach (q[n]) push_packet(q[n]);
+    mid = mixed_packet(9, 0, 1'b1, 0);
+    push_packet(mid);
+    push_packet(mixed_packet(9, 1, 1'b0, 0));
+    wait_mapper_on(mid, 0, "malformed packets of a skipped frame");
+    expect_mapper_held("frame 9 behind a full store");
+    for (int s = 0; s < 4; s++) expect_symbol(7, s, 1, p[s], 1'b1);
+    expect_symbol(9, 0, 1, mid, 1'b1);
+
+    // The token position is forgotten once the stream has passed it, so it
+    // does not discard references of the next lap of frame numbers
+    pass_token(9, 1);
+    stall_pct = 0;
+    gap_pct   = 0;
+    for (int frame = 10; frame < (1 << (RUN_FRAME_W - 1)) + 13; frame++) begin
+      RefPacket r = mixed_packet(frame, 0, 1'b1, 0);
+      push_packet(r);
+      expect_symbol(frame, 0, 0, r, 1'b1);
+    end
+    drain();
+    wait_mapper_idle();
+    check_error_count("skip_drops");
+  endtask
+
+  task automatic test_skip_drops_abort();
+    RefPacket p[$];
+    RefPacket mid;
+    start_run();
+    framer_running = 1'b1;
+    run_frame(0, 2, 0, 0);
+
+    // Abort while a packet of the skipped frame passes a store full of the
+    // references of dropped symbols
+    for (int s = 2; s < 6; s++) push_packet(mixed_packet(0, s, 1'b0, 0));
+    wait_mapper_idle();
+    skip(1);
+    for (int s = 0; s < 2; s++) push_packet(mixed_packet(1, s, s == 0, 0));
+    mid = mixed_packet(1, 2, 1'b0, 0);
+    push_packet(mid);
+    for (int s = 3; s < 8; s++) push_packet(mixed_packet(1, s, 1'b0, 0));
+    wait_mapper_on(mid, 150, "abort during a skipped frame");
+    @(negedge clk);
+    abort  = 1'b1;
+    enable = 1'b0;
+    @(negedge clk);
+    abort = 1'b0;
+    framer_running = 1'b0;
+    expect_mapper_free("after the abort");
+
+    // Tokens of the aborted run pass after ENABLE rises and free nothing
+    start_run();
+    for (int s = 0; s < 4; s++) begin
+      p.push_back(mixed_packet(0, s, s == 0, 0));
+      push_packet(p[s]);
+    end
+    wait_mapper_idle();
+    for (int s = 2; s < 6; s++) pass_token(0, s);
+    pass_token(0, 6, 1'b1);
+    framer_running = 1'b1;
+    for (int s = 0; s < 4; s++) expect_symbol(0, s, 0, p[s], 1'b1);
+
+    // Reset while a skipped frame passes and the store holds a passed slot
+    p.delete();
+    for (int s = 4; s < 8; s++) push_packet(mixed_packet(0, s, 1'b0, 0));
+    wait_mapper_idle();
+    pass_token(0, 4);
+    skip(1);
+    mid = mixed_packet(1, 0, 1'b1, 0);
+    push_packet(mid);
+    for (int s = 1; s < 6; s++) push_packet(mixed_packet(1, s, 1'b0, 0));
+    wait_mapper_on(mid, 100, "reset during a skipped frame");
+    mapper_hold = 1'b1;
+    mapper_cut  = 1'b1;
+    mapper_q.delete();
+    init_inputs();
+    @(negedge clk);
+    rst_n = 1'b0;
+    while (mapper_busy) @(negedge clk);
+    mapper_cut = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    mapper_hold = 1'b0;
+    sent_level_error_syms = 0;
+    sent_bad_packets = 0;
+    ref_error_count = 0;
+
+    // A token before the first need of the new run is not trusted
+    start_run();
+    framer_running = 1'b1;
+    p.delete();
+    for (int s = 0; s < 4; s++) begin
+      p.push_back(mixed_packet(0, s, s == 0, 0));
+      push_packet(p[s]);
+    end
+    wait_mapper_idle();
+    pass_token(0, 2);
+    for (int s = 0; s < 4; s++) expect_symbol(0, s, 0, p[s], 1'b1);
+    drain();
+    wait_mapper_idle();
+    check_error_count("skip_drops_abort");
+  endtask
+
   task automatic test_wrap();
     // Run frame numbers wrap at 2**RUN_FRAME_W
     stall_pct = 0;
@@ -1170,6 +1433,8 @@ module tb_refdiv;
       "wrap": test_wrap();
       "skip": test_skip();
       "reset": test_reset();
+      "skip_drops": test_skip_drops();
+      "skip_drops_abort": test_skip_drops_abort();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test));
     endcase

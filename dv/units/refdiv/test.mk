@@ -35,3 +35,13 @@ TESTS += refdiv_random_seed23
 refdiv_random_seed23_TOP := tb_refdiv
 refdiv_random_seed23_ARGS := +test=random +seed=23
 refdiv_random_seed23_SEED := 23
+
+TESTS += refdiv_skip_drops
+refdiv_skip_drops_TOP := tb_refdiv
+refdiv_skip_drops_ARGS := +test=skip_drops
+refdiv_skip_drops_SEED := 7
+
+TESTS += refdiv_skip_drops_abort
+refdiv_skip_drops_abort_TOP := tb_refdiv
+refdiv_skip_drops_abort_ARGS := +test=skip_drops_abort
+refdiv_skip_drops_abort_SEED := 9
