@@ -175,10 +175,11 @@ DR23). The last column names the test or run that shows the fix, as listed by
        ``o_ref_tready`` low. The mapper is held for the whole of frame f and
        frame f + 1 then drops symbols (counted, no data mixed).
      - medium
-     - Open. Accept a packet that will be discarded without a free slot,
-       keep such a packet from freeing the slot at the fill pointer, and free
-       the references of token symbols as the tokens pass.
-     - none yet (known issue)
+     - A packet of a skipped frame is accepted whether or not a slot is free
+       and leaves the slot at the fill pointer alone. The scheduler's tokens
+       also go to the divider, which frees the reference of a dropped symbol
+       when its token passes, or when it arrives after the token.
+     - ``refdiv_skip_drops``, ``refdiv_skip_drops_abort``
    * - DR21
      - With ``i_test_en`` high the detector's gate is open while control's
        enable is low, so the core takes a cell that the unit's port does not

@@ -228,9 +228,10 @@ frame after the marker. Later frames pair in order (skipped received frames
 included), and within a frame reference symbol ``k`` belongs to received
 symbol ``k``. The mapper may run ahead of the air, so a reference that arrives
 before the marker is kept. The reference symbols of a skipped received frame
-are accepted and discarded as they arrive, and those stored before the frame
-was skipped are discarded once the symbols ahead of them have been used, so a
-skipped frame does not hold the mapper.
+are accepted and discarded as they arrive, and ``o_ref_tready`` stays high for
+them even when all four stored symbols are in use. Those stored before the
+frame was skipped are discarded once the symbols ahead of them have been used,
+so a skipped frame does not hold the mapper.
 
 Reference beats are accepted and discarded while ``ENABLE`` is clear, the
 framer is idle, and no framed symbol still waits for its reference, and also
@@ -240,6 +241,15 @@ after an abort never pair with the next run. A reference older than the
 symbol the block needs is discarded. A received symbol whose reference can no
 longer arrive (the stream has moved on to a later symbol, or the packet was
 discarded) is dropped.
+
+The reference of a dropped symbol is discarded once the transforms have
+reached that symbol, that is once every earlier symbol has been processed or
+dropped. This holds whether the reference was stored before the drop or
+arrives after it, and in the latter case it takes a place in the store only
+until its last beat. Symbols dropped before the first symbol of a run that
+waits for its reference are the exception. Their references stay until that
+symbol's reference is needed, because drops of an aborted run can still reach
+the transforms after ``ENABLE`` rises again.
 
 A late reference holds up the engine. Received symbols wait in the two symbol
 buffers, and the next symbol that finds both full is dropped.
