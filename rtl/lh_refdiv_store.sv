@@ -541,7 +541,8 @@ module lh_refdiv_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       in_packet_r && discard_r && !(accept && i_ref_tuser && !start_discard) &&
       !enable_rise && !i_abort && !(i_free && i_free_slot == fill_ptr_r) &&
-      !(head_ready && head_ptr_r == fill_ptr_r) |-> state_nxt[fill_ptr_r] == state_r[fill_ptr_r]);
+      !(head_ptr_r == fill_ptr_r && head_ptr_nxt != head_ptr_r) |->
+      state_nxt[fill_ptr_r] == state_r[fill_ptr_r]);
 
   // Packets of a skipped frame never wait for a slot
   a_discard_not_held :
