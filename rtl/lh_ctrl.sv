@@ -3,7 +3,9 @@
 // The APB register file holds the configuration and moves it to the frame
 // boundary on COMMIT, the context block hands out the three frame contexts and
 // their snapshots, and the counters keep the statistics. Clock-gate enables
-// are the units' own requests with the debug overrides added.
+// are the units' own requests with the debug overrides added. A run that is
+// enabled while symbols of the previous run may still be in flight starts only
+// after an abort of our own has dropped them.
 module lh_ctrl
   import lh_pkg::*;
   import lh_ctrl_pkg::*;
@@ -108,6 +110,8 @@ module lh_ctrl
   logic [SEQ_W-1:0] frame_seq;
   logic [31:0] latency_last;
   logic [31:0] latency_max;
+  logic ctrl_enable;
+  logic ctrl_abort;
 
   // Interrupt sources
   always_comb begin
@@ -142,8 +146,8 @@ module lh_ctrl
       .o_apb_pready     (o_apb_pready),
       .o_apb_pslverr    (o_apb_pslverr),
       .o_irq            (o_irq),
-      .o_enable         (o_enable),
-      .o_abort          (o_abort),
+      .o_enable         (ctrl_enable),
+      .o_abort          (ctrl_abort),
       .o_marker_offset  (o_marker_offset),
       .o_cp_count       (o_cp_count),
       .o_cp_table       (o_cp_table),
@@ -177,6 +181,38 @@ module lh_ctrl
       .i_win_tbl_ready  (i_win_tbl_ready),
       .i_win_tbl_rdata  (i_win_tbl_rdata)
   );
+
+  // Run enable
+  // The reference store restarts its frame numbers when the enable rises, so
+  // a symbol of the previous run that still waits for its reference would
+  // pair with a reference of the new run. While such symbols can exist (the
+  // framer ran since the last abort and the block is not idle), a rising
+  // ENABLE first sends an abort of our own once the framer is idle, which
+  // drops them as an ABORT written while idle would, and reaches the units a
+  // cycle after it. CTRL.ENABLE reads as written throughout.
+  logic block_idle;
+  logic leftover_r;
+  logic flush_due;
+  logic flush_r;
+  logic run_enable_r;
+
+  assign block_idle = !i_framer_running && !(|ctx_live) && !i_busy && !i_axi_outstanding;
+  assign flush_due  = ctrl_enable && !run_enable_r && leftover_r && !i_framer_running && !o_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leftover_r <= 1'b0;
+      flush_r <= 1'b0;
+      run_enable_r <= 1'b0;
+    end else begin
+      leftover_r <= i_framer_running || (leftover_r && !o_abort && !block_idle);
+      flush_r <= flush_due;
+      run_enable_r <= o_enable;
+    end
+  end
+
+  assign o_enable = ctrl_enable && (run_enable_r || !leftover_r);
+  assign o_abort  = ctrl_abort || flush_r;
 
   lh_ctrl_ctx #(
       .CFAR_EN      (CFAR_EN),
@@ -239,6 +275,12 @@ module lh_ctrl
   assign unused = ^{i_apb_pprot, i_sym_done_ctx};
 
 `ifndef SYNTHESIS
+  a_abort_clears_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> !o_enable);
+
+  a_flush_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> !i_framer_running);
+
   a_gate_follows_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_xform_gate_req |-> o_xform_gate_en) and (i_doppler_gate_req |-> o_doppler_gate_en)
