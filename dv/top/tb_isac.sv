@@ -2337,6 +2337,7 @@ module tb_isac #(
   endtask
 
   `include "dv/top/tests_gaps.svh"
+  `include "dv/top/tests_reenable.svh"
   `include "tests_cfar.svh"
 
   // Watchdog and test selection
@@ -2376,6 +2377,7 @@ module tb_isac #(
       "top_abort_start": test_abort_start();
       "top_abort_bank": test_abort_bank();
       "top_abort_tokens": test_abort_tokens();
+      "top_reenable_pending": test_reenable_pending();
       default: begin
         bit found;
         run_cfar_test(test_label, found);
