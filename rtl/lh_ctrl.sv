@@ -186,10 +186,13 @@ module lh_ctrl
   // The reference store restarts its frame numbers when the enable rises, so
   // a symbol of the previous run that still waits for its reference would
   // pair with a reference of the new run. While such symbols can exist (the
-  // framer ran since the last abort and the block is not idle), a rising
-  // ENABLE first sends an abort of our own once the framer is idle, which
-  // drops them as an ABORT written while idle would, and reaches the units a
-  // cycle after it. CTRL.ENABLE reads as written throughout.
+  // framer ran since the last abort and the block has not been idle since), a
+  // rising ENABLE first sends an abort of our own once the framer is idle,
+  // which drops them as an ABORT written while idle would, and reaches the
+  // units a cycle after it. The enable may rise before the framer has
+  // acknowledged the abort, as it may after a written ABORT, because the
+  // transforms drop every symbol announced ahead of the acknowledgement.
+  // CTRL.ENABLE reads as written throughout.
   logic block_idle;
   logic leftover_r;
   logic flush_due;
@@ -205,7 +208,7 @@ module lh_ctrl
       flush_r <= 1'b0;
       run_enable_r <= 1'b0;
     end else begin
-      leftover_r <= i_framer_running || (leftover_r && !o_abort && !block_idle);
+      leftover_r <= !o_abort && (i_framer_running || (leftover_r && !block_idle));
       flush_r <= flush_due;
       run_enable_r <= o_enable;
     end

@@ -137,6 +137,8 @@ lh_ctx_cfg_t m_committed;
 bit m_pending;
 bit m_enable;
 bit m_abort;
+bit m_leftover;
+bit m_run;
 bit [NUM_IRQ-1:0] m_irq_status;
 bit [NUM_IRQ-1:0] m_irq_enable;
 bit m_irq;
@@ -213,6 +215,8 @@ function automatic void model_reset();
   m_pending = 0;
   m_enable = 0;
   m_abort = 0;
+  m_leftover = 0;
+  m_run = 0;
   m_irq_status = '0;
   m_irq_enable = '0;
   m_irq = 0;
@@ -409,10 +413,22 @@ function automatic void m_write(reg_t r, bit [31:0] d, ref bit commit, ref bit a
   endcase
 endfunction
 
+// Enable of the units. A run left over from before (the framer ran since the
+// last abort and the block has not been idle since) holds a rising ENABLE back
+// until control's own abort has dropped its symbols.
+function automatic bit m_units_enabled();
+  return m_enable && (m_run || !m_leftover);
+endfunction
+
+function automatic bit m_block_idle();
+  return !framer_running && !m_any_live() && !busy && !axi_outstanding;
+endfunction
+
 // Output checks against the model state of the current cycle
 function automatic void m_check_outputs();
   bit [2:0] gate_req;
-  check(enable === m_enable, $sformatf("o_enable %b expected %b", enable, m_enable));
+  check(enable === m_units_enabled(), $sformatf(
+        "o_enable %b expected %b", enable, m_units_enabled()));
   check(abort === m_abort, $sformatf("o_abort %b expected %b", abort, m_abort));
   check(irq === m_irq, $sformatf("o_irq %b expected %b", irq, m_irq));
   check(marker_offset === m_marker, "o_marker_offset");
@@ -539,7 +555,14 @@ function automatic void m_update();
   bit [2:0] gate_en;
   bit access_done;
   bit table_reg;
+  bit enable_now;
+  bit units_enabled_now;
+  bit idle_now;
+  bit flush;
 
+  enable_now = m_enable;
+  units_enabled_now = m_units_enabled();
+  idle_now = m_block_idle();
   m_irq = |(m_irq_status & m_irq_enable);
   gate_en = {cfar_req, doppler_req, xform_req} | m_cg_force;
   access_done = psel && penable && pready;
@@ -657,7 +680,12 @@ function automatic void m_update();
   irq_events[IRQ_LIST_OVERFLOW] = list_overflow;
   irq_events[IRQ_REF_ERROR] = ref_error;
   m_irq_status = (m_irq_status & ~irq_clear) | irq_events;
-  m_abort = abort_now;
+
+  // Own abort once the framer is idle, and the enable a cycle later
+  flush = enable_now && !m_run && m_leftover && !framer_running && !m_abort;
+  m_leftover = !m_abort && (framer_running || (m_leftover && !idle_now));
+  m_run = units_enabled_now;
+  m_abort = abort_now || flush;
 
   // Counters
   m_event[0] += 32'(sym_framed) + 32'(sym_skipped);

@@ -1301,6 +1301,149 @@ task automatic test_random();
   end
 endtask
 
+// ENABLE set again while the frame of the previous run may still hold symbols
+int abort_pulses = 0;
+
+always @(posedge clk) if (rst_n && abort) abort_pulses++;
+
+// The framer stops in the cycle after an abort, as the real one does
+task automatic stop_framer_on_abort();
+  @(posedge clk iff abort);
+  #1;
+  framer_running = 1'b0;
+endtask
+
+// Framer goes idle now. Expect our own abort in the next cycle and the enable
+// in the cycle after it, with the frame not flagged aborted.
+task automatic expect_flush(int ctx, string what);
+  int pulses;
+  pulses = abort_pulses;
+  if (enable || abort) fail($sformatf("%s: enable %b abort %b before the abort", what, enable, abort));
+  tick();
+  if (!abort || enable) fail($sformatf("%s: enable %b abort %b, abort expected", what, enable, abort));
+  tick();
+  if (abort || !enable) fail($sformatf("%s: enable %b abort %b a cycle after the abort", what,
+                                       enable, abort));
+  if (abort_pulses != pulses + 1) fail($sformatf("%s: %0d aborts", what, abort_pulses - pulses));
+  if (ctx >= 0 && ctx_flags[ctx].aborted) fail($sformatf("%s: frame flagged aborted", what));
+  if (ctx >= 0 && !ctx_flags[ctx].valid) fail($sformatf("%s: context released", what));
+endtask
+
+// Write ENABLE with the framer idle, with or without our abort first
+task automatic write_enable(bit flush, int ctx, string what);
+  int pulses;
+  pulses = abort_pulses;
+  apb_write(REG_CTRL, 32'h1);
+  if (flush) begin
+    expect_flush(ctx, what);
+  end else begin
+    if (!enable) fail($sformatf("%s: ENABLE held back", what));
+    if (abort_pulses != pulses) fail($sformatf("%s: abort sent", what));
+  end
+  expect_read(REG_CTRL, 32'h1, what);
+endtask
+
+task automatic test_reenable();
+  int ctx;
+  int pulses;
+
+  write_enable(0, -1, "ENABLE of a fresh block");
+
+  // ENABLE cleared and set again during the last frame: held until the frame
+  // ends, then our abort, then the enable
+  framer_running = 1'b1;
+  start_frame(ctx);
+  tick(5);
+  apb_write(REG_CTRL, 32'h0);
+  if (enable) fail("enable still high after ENABLE was cleared");
+  pulses = abort_pulses;
+  apb_write(REG_CTRL, 32'h1);
+  expect_read(REG_CTRL, 32'h1, "CTRL while the enable waits for the frame end");
+  expect_read(REG_STATUS, 32'h2 | (32'h10 << ctx), "STATUS while the enable waits");
+  tick(20);
+  if (enable || abort_pulses != pulses) fail("enable or abort during the last frame");
+  end_frame(ctx);
+  tick(3);
+  framer_running = 1'b0;
+  expect_flush(ctx, "ENABLE set during the last frame");
+  release_all();
+
+  // ENABLE set with the framer already idle and the frame's context live
+  framer_running = 1'b1;
+  start_frame(ctx);
+  apb_write(REG_CTRL, 32'h0);
+  end_frame(ctx);
+  framer_running = 1'b0;
+  tick(10);
+  write_enable(1, ctx, "ENABLE after the frame end");
+  release_all();
+
+  // ABORT while the enable waits: one abort, the running frame flagged, the
+  // enable cancelled, and no abort of our own once the framer stops
+  framer_running = 1'b1;
+  start_frame(ctx);
+  apb_write(REG_CTRL, 32'h0);
+  apb_write(REG_CTRL, 32'h1);
+  if (enable) fail("enable during the last frame");
+  pulses = abort_pulses;
+  fork
+    stop_framer_on_abort();
+    apb_write(REG_CTRL, CTRL_ABORT_BIT | 32'h1);
+  join
+  tick(20);
+  if (abort_pulses != pulses + 1) fail($sformatf("%0d aborts for one ABORT", abort_pulses - pulses));
+  if (!ctx_flags[ctx].aborted) fail("frame running at the ABORT not flagged");
+  if (enable) fail("enable after ABORT cancelled it");
+  expect_read(REG_CTRL, 32'h0, "CTRL after ABORT of a waiting enable");
+
+  // The ABORT dropped everything, so the next ENABLE acts at once
+  write_enable(0, ctx, "ENABLE after an ABORT");
+  release_all();
+
+  // A second write clears ENABLE before it took effect: no abort, no enable
+  framer_running = 1'b1;
+  start_frame(ctx);
+  apb_write(REG_CTRL, 32'h0);
+  apb_write(REG_CTRL, 32'h1);
+  apb_write(REG_CTRL, 32'h0);
+  pulses = abort_pulses;
+  end_frame(ctx);
+  framer_running = 1'b0;
+  tick(20);
+  if (enable || abort_pulses != pulses) fail("cancelled ENABLE still acted");
+  expect_read(REG_CTRL, 32'h0, "CTRL after the cancelling write");
+
+  // Set once more with the frame still live: our abort, then the enable
+  write_enable(1, ctx, "ENABLE after a cancelled one");
+
+  // A run whose frames are all released leaves nothing behind
+  framer_running = 1'b1;
+  start_frame(ctx);
+  apb_write(REG_CTRL, 32'h0);
+  end_frame(ctx);
+  framer_running = 1'b0;
+  release_all();
+  write_enable(0, -1, "ENABLE with the block idle");
+  apb_write(REG_CTRL, 32'h0);
+
+  // A busy unit or an outstanding burst keeps the block from idle
+  framer_running = 1'b1;
+  tick(3);
+  framer_running = 1'b0;
+  busy = 1'b1;
+  tick(3);
+  write_enable(1, -1, "ENABLE with a busy unit");
+  busy = 1'b0;
+  apb_write(REG_CTRL, 32'h0);
+  framer_running = 1'b1;
+  tick(3);
+  framer_running = 1'b0;
+  axi_outstanding = 1'b1;
+  tick(3);
+  write_enable(1, -1, "ENABLE with a burst outstanding");
+  axi_outstanding = 1'b0;
+endtask
+
 task automatic run_test(string name);
   pprot = 3'($urandom);
   do_reset();
@@ -1331,6 +1474,7 @@ task automatic run_test(string name);
       test_gates();
       test_idle();
     end
+    "reenable": test_reenable();
     "reset":  test_reset();
     "random": test_random();
     default:  fail($sformatf("unknown test %s", name));

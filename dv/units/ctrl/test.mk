@@ -6,7 +6,7 @@ tb_ctrl_list_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f dv/formal/lh_ctrl_c
   dv/units/ctrl/tb_ctrl.sv dv/units/ctrl/tb_ctrl_list_only.sv
 
 TESTS += ctrl_regs ctrl_frames ctrl_events ctrl_reset ctrl_random ctrl_frames_map_only \
-  ctrl_frames_list_only
+  ctrl_frames_list_only ctrl_reenable
 ctrl_regs_TOP := tb_ctrl
 ctrl_regs_ARGS := +test=regs
 ctrl_regs_POST := cc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c sw/lh_isac_regs.h && $(PYTHON) dv/units/ctrl/check_regs_header.py
@@ -16,6 +16,8 @@ ctrl_events_TOP := tb_ctrl
 ctrl_events_ARGS := +test=events
 ctrl_reset_TOP := tb_ctrl
 ctrl_reset_ARGS := +test=reset
+ctrl_reenable_TOP := tb_ctrl
+ctrl_reenable_ARGS := +test=reenable
 ctrl_random_TOP := tb_ctrl
 ctrl_random_ARGS := +test=random
 ctrl_random_SEED := 7
