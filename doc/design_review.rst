@@ -6,7 +6,8 @@ alone. Each finding below was shown with a concrete failing case, and the plan
 was changed before the RTL was written. A second reading of the plan against
 the requirements added DR15 to DR19. The detector, the abort handshake and
 the handling of skipped frames were reviewed the same way once built (DR20 to
-DR23). The last column names the test or run that shows the fix, as listed by
+DR23), and so was the restart of a run while symbols of the last one wait
+(DR24). The last column names the test or run that shows the fix, as listed by
 ``make test``.
 
 .. list-table::
@@ -205,3 +206,17 @@ DR23). The last column names the test or run that shows the fix, as listed by
        packets as they arrive.
      - ``top_frame_skip``, ``refdiv_skip``
 
+   * - DR24
+     - ``ENABLE`` is cleared during a frame and set again while the frame's
+       last symbol still waits for a late reference. The reference store is
+       emptied and numbers frames from 0 again, so that symbol pairs with the
+       new run's reference of the same index when its frame was frame 0 (a
+       wrong map), and otherwise the new run's references are discarded as
+       older than needed and the new run drops symbols.
+     - high
+     - Control holds a rising ``ENABLE`` back while the framer has run since
+       the last abort and the block has not been idle since. It waits for the
+       framer to stop, sends an abort of its own, which drops the waiting
+       symbols as an ``ABORT`` while idle does, and gives the units the
+       enable in the next cycle.
+     - ``ctrl_reenable``, ``top_reenable_pending``

@@ -254,6 +254,23 @@ the transforms after ``ENABLE`` rises again.
 A late reference holds up the engine. Received symbols wait in the two symbol
 buffers, and the next symbol that finds both full is dropped.
 
+ENABLE can be set again while symbols of the previous run still wait for
+their transforms, for example when it was cleared during a frame whose last
+references are late. Those symbols would ask the emptied store for
+references of the new run, so the block first drops them as an ``ABORT``
+written while the framer is idle would: they are counted in their frame's
+header, which is not flagged ``ABORTED``, and their references are discarded
+when they arrive. ENABLE takes effect for the framer and the reference store
+in the cycle after that abort. If the framer is still in the last
+frame of the previous run, the abort waits for the end of that frame, so the
+run ends there as if ENABLE had stayed clear. The block does this whenever the
+framer has run since the last abort and the block has not been idle (as
+``STATUS.IDLE`` shows it) since, and otherwise ENABLE takes effect at once. ``CTRL.ENABLE`` reads 1 from
+the write on. Markers and reference beats that arrive before ENABLE has taken
+effect are treated as if ENABLE were clear. ENABLE has taken effect by the
+time a read of ``STATUS``, started after the write, returns with ``RUNNING``
+clear, and the mapper should start the new run's references only after that.
+
 Registers
 ---------
 
@@ -675,7 +692,20 @@ Simultaneous requests
        their transforms are dropped and counted in that frame's header, which
        is not flagged ``ABORTED``
    * - ``ENABLE`` cleared during a frame
-     - the frame completes and the framer goes idle at its end
+     - the frame completes and the framer goes idle at its end, also when
+       ``ENABLE`` is set again before the end
+   * - ``ENABLE`` set while symbols of the previous run still wait for their
+       transforms
+     - those symbols are dropped first as in the idle ``ABORT`` case above,
+       and ``ENABLE`` takes effect after that (see Pairing with received
+       frames)
+   * - ``ABORT`` while such an ``ENABLE`` waits for the framer's last frame
+     - ``ENABLE`` is cleared and never takes effect. The frame is aborted as
+       in any ``ABORT`` during a frame
+   * - ``CTRL`` write that clears ``ENABLE`` while it waits for the framer's
+       last frame
+     - ``ENABLE`` never takes effect and nothing is dropped. The frame
+       completes and its late references still pair
    * - table access to a bank in use
      - refused with ``PSLVERR``
    * - run setting written while running

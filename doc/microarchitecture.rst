@@ -86,6 +86,20 @@ queued behind it can pass it. An abort that arrives before the previous one
 is acknowledged moves the acknowledgement behind everything queued by then,
 and one acknowledgement covers both.
 
+Control also uses the abort to start a new run cleanly. The reference divider
+empties its store and numbers reference frames from 0 when the enable rises,
+so no symbol of the previous run may ask for a reference after that. Control
+keeps a flag that is set while the framer runs and cleared by any abort or
+when the block is idle (the condition of ``STATUS.IDLE``). A rising
+``CTRL.ENABLE`` with the flag set is held back until the framer is idle, and
+then control pulses ``o_abort`` itself and raises ``o_enable`` in the next
+cycle. It does not wait for ``o_abort_ack``, because from the abort on the
+scheduler turns every symbol announced ahead of the acknowledgement into a
+token and no longer asks for references, as it does when software writes
+``ABORT`` and then ``ENABLE`` at once. A write that clears ``CTRL.ENABLE``
+before the framer stops cancels the abort, and a written ``ABORT`` replaces
+it.
+
 The engine reads a bank through ``i_sb_rd_*``: for read beat ``t`` of channel
 ``c`` the four lanes return samples ``t``, ``t+256``, ``t+512`` and ``t+768``
 of the symbol, ``SB_RD_LAT`` cycles after the request. ``i_bank_release``
