@@ -1225,7 +1225,8 @@ task automatic random_events();
     frame_skipped = frame_start && !m_free();
     frame_end = m_framing && $urandom_range(40) == 0;
     frame_end_ctx = CTX_W'(m_framing_ctx);
-    if ($urandom_range(200) == 0) framer_running = !framer_running;
+    // The framer leaves idle only while enabled
+    if ($urandom_range(200) == 0 && (framer_running || enable)) framer_running = !framer_running;
     sym_framed = $urandom_range(3) == 0;
     sym_skipped = $urandom_range(20) == 0;
     sym_done = $urandom_range(3) == 0;
