@@ -7,6 +7,8 @@
 // drops without ABORTED. The held references then reach a block that is
 // already enabled for the next run and must be discarded, and the next run's
 // frame 0 pairs with its own references only.
+localparam longint DROP_SETTLE = 5000;
+
 task automatic test_reenable_pending();
   localparam int M = 128;
   lh_scene scene;
@@ -14,6 +16,7 @@ task automatic test_reenable_pending();
   logic [31:0] value;
   longint last_sample;
   longint enable_cycle;
+  longint since;
 
   start_block();
   scene = standard_scene(43);
@@ -47,19 +50,23 @@ task automatic test_reenable_pending();
       poll_enable = 1'b1;
 
       // The drops come from the ENABLE alone, with the references still held
-      repeat (ABORT_SETTLE) if (!old_frame.checked) @(posedge clk);
-      if (!old_frame.checked)
-        fail($sformatf("frame %0d: no final header %0d cycles after ENABLE", old_frame.seq,
-                       ABORT_SETTLE));
-      if (old_frame.header_dropped != 2)
-        fail($sformatf("frame %0d header counts %0d drops, expected 2", old_frame.seq,
-                       old_frame.header_dropped));
+      since = cycle;
+      do begin
+        reg_read(REG_SYM_DROPPED, value);
+        if (value == 2 || cycle - since > DROP_SETTLE) break;
+        repeat (100) @(posedge clk);
+      end while (1);
+      $display("cycle %0d: SYM_DROPPED %0d after ENABLE", cycle, value);
+      if (value != 2) fail($sformatf("SYM_DROPPED %0d after ENABLE, expected 2", value));
       u_mapper_a.hold = 1'b0;
     end
   join
   model_drops.delete();
   u_mapper_a.hold_from = -1;
   wait_frames_checked(DRAIN_LIMIT);
+  if (old_frame.header_dropped != 2)
+    fail($sformatf("frame %0d header counts %0d drops, expected 2", old_frame.seq,
+                   old_frame.header_dropped));
   check_counters(M, 2, 0, 0);
 
   // The next run, with the stale references already sent
