@@ -6,7 +6,7 @@ alone. Each finding below was shown with a concrete failing case, and the plan
 was changed before the RTL was written. A second reading of the plan against
 the requirements added DR15 to DR19. The detector, the abort handshake and
 the handling of skipped frames were reviewed the same way once built (DR20 to
-DR23). The last column names the test or run that shows the fix, as listed by
+DR23), and a later reading of the reference stream rules added DR24. The last column names the test or run that shows the fix, as listed by
 ``make test``.
 
 .. list-table::
@@ -204,4 +204,14 @@ DR23). The last column names the test or run that shows the fix, as listed by
      - The divider learns the number of each skipped frame and drops its
        packets as they arrive.
      - ``top_frame_skip``, ``refdiv_skip``
-
+   * - DR24
+     - The mapper leaves out ``TLAST`` on the 512th beat of symbol ``k``. The
+       specification let that packet run on to the next ``TLAST``, so it took
+       symbol ``k + 1``'s beats as well, and every later reference of the
+       frame was paired with the received symbol before its own.
+     - medium
+     - A packet ends with ``TLAST`` or its 512th beat, whichever comes
+       first, and a 512th beat without ``TLAST`` is a reference error. The
+       divider already did this, so only the specification changed.
+     - ``refdiv_pairing`` (a packet without ``TLAST`` followed by a good one),
+       ``refdiv_random``

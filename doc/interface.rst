@@ -204,12 +204,13 @@ Bits     Field  Meaning
 A subcarrier with code 0, or with both levels 0, has zero power and is masked.
 Otherwise both levels must be odd integers from -31 to 31, which covers QPSK
 up to 1024-QAM. Any other level is a reference error: that subcarrier is
-masked, and the symbol counts once in ``REF_ERRORS``. A packet is every beat
-up to and including the next ``TLAST``, and each packet is one reference
-symbol. A packet of any length other than 512 beats (``TLAST`` early, or
-missing on the 512th beat, in which case the packet runs on to the next
-``TLAST``) is a reference error: it is discarded and counted once in
-``REF_ERRORS``, and the received symbol it belonged to is dropped. A
+masked, and the symbol counts once in ``REF_ERRORS``. A packet ends with
+``TLAST`` or with its 512th beat, whichever comes first, and each packet is
+one reference symbol. A packet that ends early on ``TLAST``, or whose 512th
+beat has no ``TLAST``, is a reference error: it is discarded and counted once
+in ``REF_ERRORS``, and the received symbol it belonged to is dropped. The
+beat after a 512th beat without ``TLAST`` starts the next packet, so one
+missing ``TLAST`` costs one symbol and the symbols after it stay paired. A
 ``TUSER`` in the middle of a packet cuts that packet short (a reference error)
 and starts the new frame with its beat.
 
