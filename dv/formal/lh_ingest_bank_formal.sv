@@ -173,11 +173,20 @@ module lh_ingest_bank_formal
       end
       assert (record_count <= 4'(RECORD_DEPTH));
       assert (u_dut.u_queue.u_records.wr_ptr_r == 3'(record_rd_ptr + record_count));
+
+      // Framer state
       if (u_dut.sym_active_r) assert (u_dut.frame_open_r);
       if (u_dut.frame_open_r) assert (u_dut.state_r == FRAMER_RUN);
       if (u_dut.state_r == FRAMER_IDLE)
         assert (!u_dut.sym_active_r);
         else assert (u_dut.sym_active_r == (u_dut.useful_idx_r != '0));
+
+      // An abort held behind a reported frame end lets that frame finish and
+      // sends the framer to idle when it does. Without these two the step
+      // can start from a held abort with no open frame, which opens a frame
+      // on the way to idle.
+      if (u_dut.finish_r) assert (u_dut.end_sent_r);
+      if (u_dut.end_sent_r) assert (u_dut.frame_open_r && u_dut.frame_has_ctx_r);
     end
   end
 `endif
