@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 4
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DCHECK_ORDER lh_pkg.sv lh_fifo.sv lh_axi_mst_skid.sv lh_axi_mst.sv lh_axi_mst_formal.sv --top lh_axi_mst_formal

@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 40
+mode prove
+depth 4
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DCHECK_PROGRESS -G FAIR=1 lh_pkg.sv lh_fifo.sv lh_axi_mst_skid.sv lh_axi_mst.sv lh_axi_mst_formal.sv --top lh_axi_mst_formal
+read_slang -DFORMAL -DSYNTHESIS -DCHECK_PROGRESS lh_pkg.sv lh_fifo.sv lh_axi_mst_skid.sv lh_axi_mst.sv lh_axi_mst_formal.sv lh_axi_mst_props_bind.sv --top lh_axi_mst_formal
 prep -top lh_axi_mst_formal
 
 [files]
@@ -15,3 +15,4 @@ prep -top lh_axi_mst_formal
 ../../rtl/lh_axi_mst_skid.sv
 ../../rtl/lh_axi_mst.sv
 lh_axi_mst_formal.sv
+lh_axi_mst_props_bind.sv

@@ -6,10 +6,6 @@ module lh_axi_mst_formal
     parameter int RD_OUTSTANDING = 2,
     parameter int ORDER_DEPTH = 2,
     parameter int LEN_MAX = 3,
-    parameter bit FAIR = 1'b0,
-    parameter int GRANT_BOUND = 16,
-    parameter int BURST_BOUND = 16,
-    parameter int READ_BOUND = 4,
     localparam int DATA_CHECK_W = 8
 ) (
     input logic i_clk,
@@ -41,7 +37,6 @@ module lh_axi_mst_formal
   localparam int CHECK_DEPTH = 4;
   localparam int CHECK_W = $clog2(CHECK_DEPTH);
   localparam int COUNT_W = 4;
-  localparam int STAMP_W = 6;
 
   function automatic logic [AXI_ID_W-1:0] client_id(int client);
     case (client)
@@ -170,7 +165,7 @@ module lh_axi_mst_formal
     assign wr_req_valid[client] = req_pending_r[client] ||
         (i_want[client] && queue_count_r[client] < 2'(CLIENT_QUEUE));
     assign wr_req[client] = '{addr: '0, len: new_len};
-    assign w_valid[client] = (queue_count_r[client] != '0) && (FAIR || i_w_offer[client]);
+    assign w_valid[client] = (queue_count_r[client] != '0) && i_w_offer[client];
     assign w_last[client] = (beat_r[client] == head_len);
     assign w_data[client] = AXI_DATA_W'({
       beat_r[client][1:0], send_seq_r[client], CLIENT_W'(client)
@@ -304,10 +299,8 @@ module lh_axi_mst_formal
   logic [CHECK_DEPTH-1:0][CLIENT_W-1:0] wq_client_r;
   logic [CHECK_DEPTH-1:0][AXI_LEN_W-1:0] wq_len_r;
   logic [CHECK_DEPTH-1:0][1:0] wq_seq_r;
-  logic [CHECK_DEPTH-1:0][STAMP_W-1:0] wq_stamp_r;
   logic [CHECK_W:0] wq_count_r;
   logic [AXI_LEN_W-1:0] bus_beat_r;
-  logic [STAMP_W-1:0] now_r;
   logic aw_pop;
   logic wq_pop;
 
@@ -319,10 +312,7 @@ module lh_axi_mst_formal
       aw_count_r <= '0;
       wq_count_r <= '0;
       bus_beat_r <= '0;
-      now_r <= '0;
     end else begin
-      now_r <= now_r + 1'b1;
-
       if (aw_pop) begin
         for (int slot = 0; slot < CHECK_DEPTH - 1; slot++) begin
           aw_client_r[slot] <= aw_client_r[slot+1];
@@ -340,14 +330,12 @@ module lh_axi_mst_formal
           wq_client_r[slot] <= wq_client_r[slot+1];
           wq_len_r[slot] <= wq_len_r[slot+1];
           wq_seq_r[slot] <= wq_seq_r[slot+1];
-          wq_stamp_r[slot] <= wq_stamp_r[slot+1];
         end
       end
       if (any_grant && wq_count_r < CHECK_DEPTH) begin
         wq_client_r[wq_count_r-(CHECK_W+1)'(wq_pop)] <= grant_client;
         wq_len_r[wq_count_r-(CHECK_W+1)'(wq_pop)] <= grant_len;
         wq_seq_r[wq_count_r-(CHECK_W+1)'(wq_pop)] <= grant_seq;
-        wq_stamp_r[wq_count_r-(CHECK_W+1)'(wq_pop)] <= now_r;
       end
       wq_count_r <= wq_count_r + (CHECK_W + 1)'(any_grant) - (CHECK_W + 1)'(wq_pop);
 
@@ -389,25 +377,6 @@ module lh_axi_mst_formal
     r_fire_last_r <= i_axi_rlast;
   end
 
-  // Waiting times for the progress bounds
-  logic [NUM_WR_CLIENTS-1:0][STAMP_W-1:0] req_wait_r;
-  logic [STAMP_W-1:0] rd_wait_r;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_wait_r <= '0;
-      rd_wait_r  <= '0;
-    end else begin
-      for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
-        if (wr_req_valid[client] && !wr_req_ready[client] && req_wait_r[client] != '1)
-          req_wait_r[client] <= req_wait_r[client] + 1'b1;
-        else req_wait_r[client] <= '0;
-      end
-      if (rd_req_valid && !rd_req_ready && rd_wait_r != '1) rd_wait_r <= rd_wait_r + 1'b1;
-      else rd_wait_r <= '0;
-    end
-  end
-
 `ifdef FORMAL
   // Start in reset
   logic init_r = 1'b1;
@@ -416,7 +385,6 @@ module lh_axi_mst_formal
 
   always @(*) begin
     if (init_r) assume (!i_rst_n);
-    if (FAIR && !init_r) assume (i_rst_n);
   end
 
   // Slave side: valid held until ready, responses only for outstanding IDs,
@@ -440,19 +408,6 @@ module lh_axi_mst_formal
       assume (i_axi_rid == AXI_ID_TILE_RD);
     end
     assume (i_rd_len <= AXI_LEN_W'(LEN_MAX));
-  end
-
-  // Fair environment for the progress bounds: the slave is always ready,
-  // answers whenever a burst is open (reads with one beat), and every client
-  // sends its beats without gaps
-  always @(*) begin
-    if (FAIR) begin
-      assume (i_axi_awready);
-      assume (i_axi_wready);
-      assume (i_axi_arready);
-      if (aw_open_r != '0) assume (i_axi_bvalid);
-      if (ar_open_r != '0) assume (i_axi_rvalid && i_axi_rlast);
-    end
   end
 
 `ifdef CHECK_ORDER
@@ -524,16 +479,253 @@ module lh_axi_mst_formal
 
 `endif
 `ifdef CHECK_PROGRESS
-  // Progress under the fair environment
-  always @(posedge i_clk) begin
-    if (FAIR && i_rst_n) begin
-      for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
-        assert (req_wait_r[client] < STAMP_W'(GRANT_BOUND));
+  `define CLIENT_LEMMAS
+`endif
+`ifdef CHECK_ORDER
+  `define CLIENT_LEMMAS
+`endif
+`ifdef CLIENT_LEMMAS
+  // Induction lemmas shared by the order and progress proofs: the order FIFO
+  // is consistent, and the clients agree with it on their bursts and on the
+  // beat the port takes next
+  localparam int ORDER_PTR_W = $clog2(ORDER_DEPTH);
+  localparam int AW_SLICE_W = AXI_ID_W + ADDR_W + AXI_LEN_W;
+
+  logic [ORDER_PTR_W-1:0] order_rd_ptr;
+  logic [CLIENT_W-1:0] order_client[ORDER_DEPTH];
+  logic [AXI_LEN_W-1:0] order_len[ORDER_DEPTH];
+  logic [NUM_WR_CLIENTS-1:0][1:0] order_client_count;
+  logic [NUM_WR_CLIENTS-1:0][CLIENT_QUEUE-1:0][AXI_LEN_W-1:0] order_client_len;
+
+  assign order_rd_ptr = u_dut.u_order.rd_ptr_r;
+
+  always_comb begin
+    order_client_count = '0;
+    order_client_len   = '0;
+    for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+      logic [ORDER_PTR_W-1:0] index;
+      index = order_rd_ptr + ORDER_PTR_W'(slot);
+      {order_client[slot], order_len[slot]} = u_dut.u_order.store_r[index];
+      if (slot < int'(u_dut.order_count)) begin
+        for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
+          if (order_client[slot] == CLIENT_W'(client)) begin
+            if (order_client_count[client] < 2'(CLIENT_QUEUE))
+              order_client_len[client][order_client_count[client]] = order_len[slot];
+            order_client_count[client] = order_client_count[client] + 1'b1;
+          end
+        end
       end
-      assert (rd_wait_r < STAMP_W'(READ_BOUND));
-      if (wq_count_r != '0) assert (STAMP_W'(now_r - wq_stamp_r[0]) < STAMP_W'(BURST_BOUND));
     end
   end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      // Slices and order FIFO
+      if (u_dut.u_aw_slice.skid_valid_r) assert (u_dut.u_aw_slice.out_valid_r);
+      if (u_dut.u_w_slice.skid_valid_r) assert (u_dut.u_w_slice.out_valid_r);
+      if (u_dut.u_ar_slice.skid_valid_r) assert (u_dut.u_ar_slice.out_valid_r);
+      assert (u_dut.u_order.count_r <= ORDER_DEPTH);
+      assert (u_dut.u_order.wr_ptr_r == order_rd_ptr + ORDER_PTR_W'(u_dut.u_order.count_r));
+      for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+        if (slot < int'(u_dut.order_count)) assert (int'(order_client[slot]) < NUM_WR_CLIENTS);
+      end
+
+      // Clients
+      for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
+        assert (queue_count_r[client] == order_client_count[client]);
+        for (int slot = 0; slot < CLIENT_QUEUE; slot++) begin
+          if (2'(slot) < queue_count_r[client])
+            assert (queue_len_r[client][slot] == order_client_len[client][slot]);
+        end
+        if (req_pending_r[client]) assert (queue_count_r[client] < 2'(CLIENT_QUEUE));
+        if (u_dut.order_empty || u_dut.head_client != CLIENT_W'(client)) begin
+          assert (beat_r[client] == '0);
+        end else begin
+          assert (beat_r[client] == u_dut.w_beat_r);
+        end
+      end
+      if (u_dut.order_empty) begin
+        assert (u_dut.w_beat_r == '0);
+      end else begin
+        assert (u_dut.w_beat_r <= u_dut.head_len);
+      end
+      assert (int'(u_dut.last_grant_r) < NUM_WR_CLIENTS);
+
+      // Lengths stay within what the clients ask for
+      for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+        if (slot < int'(u_dut.order_count)) assert (order_len[slot] <= AXI_LEN_W'(LEN_MAX));
+      end
+      for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
+        if (req_pending_r[client]) assert (req_len_r[client] <= AXI_LEN_W'(LEN_MAX));
+      end
+    end
+  end
+
+`endif
+`ifdef CHECK_PROGRESS
+  // Induction lemmas of the progress proof: the port counts of the bound
+  // checks match the slices, the order FIFO and the burst counters, and a
+  // client passed over k times is at most NUM_WR_CLIENTS - k places from the
+  // head of the round robin
+  logic [COUNT_W-1:0] aw_open_total;
+
+  always_comb begin
+    aw_open_total = '0;
+    for (int id = 0; id < 4; id++) aw_open_total = aw_open_total + aw_open_r[id];
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      // Slices
+      assert (u_dut.u_progress_props.aw_held_r ==
+              COUNT_W'(u_dut.u_aw_slice.out_valid_r) + COUNT_W'(u_dut.u_aw_slice.skid_valid_r));
+      assert (u_dut.u_progress_props.w_held_r ==
+              COUNT_W'(u_dut.u_w_slice.out_valid_r) + COUNT_W'(u_dut.u_w_slice.skid_valid_r));
+      assert (u_dut.u_progress_props.ar_held_r ==
+              COUNT_W'(u_dut.u_ar_slice.out_valid_r) + COUNT_W'(u_dut.u_ar_slice.skid_valid_r));
+      if (u_dut.u_aw_slice.out_valid_r)
+        assert (u_dut.u_aw_slice.out_data_r[AW_SLICE_W-1-:AXI_ID_W] != AXI_ID_TILE_RD);
+      if (u_dut.u_aw_slice.skid_valid_r)
+        assert (u_dut.u_aw_slice.skid_data_r[AW_SLICE_W-1-:AXI_ID_W] != AXI_ID_TILE_RD);
+
+      // Burst counters against the slave
+      assert (u_dut.u_progress_props.wr_open_r == COUNT_W'(u_dut.wr_count_r));
+      assert (u_dut.u_progress_props.rd_open_r == COUNT_W'(u_dut.rd_count_r));
+      assert (COUNT_W'(u_dut.wr_count_r) == aw_open_total + u_dut.u_progress_props.aw_held_r +
+              COUNT_W'(u_dut.b_valid_r));
+      assert (COUNT_W'(u_dut.rd_count_r) == ar_open_r + u_dut.u_progress_props.ar_held_r +
+              COUNT_W'(u_dut.r_valid_r && u_dut.r_last_r));
+      assert (aw_open_r[AXI_ID_TILE_RD] == '0);
+      for (int id = 0; id < 4; id++) assert (aw_open_r[id] <= COUNT_W'(WR_OUTSTANDING));
+      assert (ar_open_r <= COUNT_W'(RD_OUTSTANDING));
+      if (u_dut.b_valid_r) assert (u_dut.b_id_r != AXI_ID_TILE_RD);
+      if (!u_dut.bready_r) assert (u_dut.wr_count_r == '0 && u_dut.rd_count_r == '0);
+      if (!u_dut.bready_r) assert (!u_dut.b_valid_r && !u_dut.r_valid_r);
+      assert (u_dut.bready_r == u_dut.rready_r);
+      assert (!b_hold_r && !r_hold_r);
+      assert (u_dut.wr_count_r <= WR_OUTSTANDING);
+      assert (u_dut.rd_count_r <= RD_OUTSTANDING);
+
+      // Grant order
+      assert (u_dut.u_progress_props.owed_count_r == COUNT_W'(u_dut.order_count));
+      for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+        if (slot < int'(u_dut.order_count))
+          assert (u_dut.u_progress_props.owed_client_r[slot] == order_client[slot]);
+      end
+
+      // Round robin
+      for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
+        int places;
+        places = client - int'(u_dut.last_grant_r);
+        if (places <= 0) places = places + NUM_WR_CLIENTS;
+        if (u_dut.u_progress_props.grant_wait_r[client] != '0) begin
+          assert (req_pending_r[client]);
+          assert (places <= NUM_WR_CLIENTS - int'(u_dut.u_progress_props.grant_wait_r[client]));
+        end
+      end
+    end
+  end
+
+`endif
+`ifdef CHECK_ORDER
+  // Induction lemmas of the order proof. The bursts the W checker waits for
+  // are those whose last beat sits in the W slice, oldest first, followed by
+  // the order FIFO. Each beat in the slice carries the client, number and
+  // beat index of its checker entry, and the master's beat count is what the
+  // bus and the slice already hold of the head burst.
+  localparam int SLICE_DEPTH = 2;
+
+  logic [SLICE_DEPTH-1:0] slice_valid;
+  logic [SLICE_DEPTH-1:0][AXI_DATA_W:0] slice_beat;
+  logic [SLICE_DEPTH-1:0][CHECK_W:0] slice_entry;
+  logic [SLICE_DEPTH-1:0][AXI_LEN_W-1:0] slice_index;
+  logic [CHECK_W:0] slice_lasts;
+  logic [AXI_LEN_W-1:0] slice_head_beats;
+
+  assign slice_valid = {u_dut.u_w_slice.skid_valid_r, u_dut.u_w_slice.out_valid_r};
+  assign slice_beat  = {u_dut.u_w_slice.skid_data_r, u_dut.u_w_slice.out_data_r};
+
+  always_comb begin
+    logic [AXI_LEN_W-1:0] index;
+    slice_lasts = '0;
+    slice_head_beats = '0;
+    index = bus_beat_r;
+    for (int beat = 0; beat < SLICE_DEPTH; beat++) begin
+      slice_entry[beat] = slice_lasts;
+      slice_index[beat] = index;
+      if (slice_valid[beat]) begin
+        if (slice_beat[beat][0]) begin
+          slice_lasts = slice_lasts + 1'b1;
+          index = '0;
+        end else begin
+          index = index + 1'b1;
+        end
+      end
+    end
+    for (int beat = 0; beat < SLICE_DEPTH; beat++) begin
+      if (slice_valid[beat] && slice_entry[beat] == slice_lasts)
+        slice_head_beats = slice_head_beats + 1'b1;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (aw_count_r == (CHECK_W + 1)'(u_dut.u_aw_slice.out_valid_r) +
+              (CHECK_W + 1)'(u_dut.u_aw_slice.skid_valid_r));
+      assert (wq_count_r == slice_lasts + (CHECK_W + 1)'(u_dut.order_count));
+      if (wq_count_r == '0) assert (bus_beat_r == '0);
+
+      // Slice beats against their checker entries
+      for (int beat = 0; beat < SLICE_DEPTH; beat++) begin
+        if (slice_valid[beat]) begin
+          assert (slice_entry[beat] < wq_count_r);
+          assert (slice_beat[beat][1+:CLIENT_W] == wq_client_r[slice_entry[beat]]);
+          assert (slice_beat[beat][1+CLIENT_W+:2] == wq_seq_r[slice_entry[beat]]);
+          assert (slice_beat[beat][1+CLIENT_W+2+:2] == slice_index[beat][1:0]);
+          assert (slice_beat[beat][0] == (slice_index[beat] == wq_len_r[slice_entry[beat]]));
+          assert (slice_index[beat] <= wq_len_r[slice_entry[beat]]);
+        end
+      end
+      if (wq_count_r != '0) assert (bus_beat_r <= wq_len_r[0]);
+
+      // Checker entries behind the slice are the order FIFO
+      for (int entry = 0; entry < CHECK_DEPTH; entry++) begin
+        if ((CHECK_W + 1)'(entry) < wq_count_r) begin
+          assert (int'(wq_client_r[entry]) < NUM_WR_CLIENTS);
+          if ((CHECK_W + 1)'(entry) >= slice_lasts) begin
+            assert (wq_client_r[entry] == order_client[entry-int'(slice_lasts)]);
+            assert (wq_len_r[entry] == order_len[entry-int'(slice_lasts)]);
+          end
+        end
+      end
+
+      // Master beat count of the head burst
+      if (u_dut.order_empty) begin
+        assert (slice_head_beats == '0);
+      end else if (slice_lasts == '0) begin
+        assert (u_dut.w_beat_r == bus_beat_r + slice_head_beats);
+      end else begin
+        assert (u_dut.w_beat_r == slice_head_beats);
+      end
+
+      // Burst numbers: an entry is as many bursts behind its client's next
+      // grant as the checker holds for that client from it on
+      for (int entry = 0; entry < CHECK_DEPTH; entry++) begin
+        logic [1:0] later;
+        later = '0;
+        for (int other = entry; other < CHECK_DEPTH; other++) begin
+          if ((CHECK_W + 1)'(other) < wq_count_r && wq_client_r[other] == wq_client_r[entry])
+            later = later + 1'b1;
+        end
+        if ((CHECK_W + 1)'(entry) < wq_count_r)
+          assert (wq_seq_r[entry] == grant_seq_r[wq_client_r[entry]] - later);
+      end
+      for (int client = 0; client < NUM_WR_CLIENTS; client++) begin
+        assert (send_seq_r[client] == grant_seq_r[client] - queue_count_r[client]);
+      end
+    end
+  end
+
 `endif
 `endif
 

@@ -2,7 +2,7 @@
 tb_isac_SRC := -f rtl/lh_isac.f -Idv/top dv/models/lh_dv_pkg.sv dv/models/lh_radio.sv \
   dv/models/lh_mapper.sv dv/models/lh_apb_host.sv dv/models/lh_axi_mem.sv \
   dv/top/lh_isac_invariants.sv dv/formal/lh_ctrl_ctx_props_bind.sv dv/formal/lh_ingest_props_bind.sv \
-  dv/formal/lh_ctdma_props_bind.sv dv/top/tb_isac.sv
+  dv/formal/lh_ctdma_props_bind.sv dv/formal/lh_axi_mst_props_bind.sv dv/top/tb_isac.sv
 tb_isac_cfar0_SRC := $(tb_isac_SRC)
 tb_isac_cfar0_MODULE := tb_isac
 tb_isac_cfar0_FLAGS := -GCFAR_EN=0
