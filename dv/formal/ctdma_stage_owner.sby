@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 26
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS lh_pkg.sv lh_fifo.sv lh_ctdma_pkg.sv lh_ctdma_wr.sv lh_ctdma_tile.sv lh_ctdma_stage_formal.sv --top lh_ctdma_stage_formal

@@ -304,6 +304,241 @@ module lh_ctdma_stage_formal
       if (stg_read) assert (reading_r && owned_r[stg_read_group] && stg_read_group == read_group_r);
     end
   end
+
+  // Induction lemmas. Every staging group is, exactly once, either a credit
+  // at the engine or held somewhere along the path: by the engine, by a
+  // closing event in the write side's pipeline, in the close register or
+  // FIFO, read by the tile writer, in the tile writer's last beats or in a
+  // returning credit. Closed groups alternate in close order, and the close
+  // FIFO never drops a staged close because each frame end in it stands for
+  // a live frame.
+  localparam int CLOSE_PTR_W = $clog2(CLOSE_FIFO_DEPTH);
+  localparam int GROUP_FIFO_DEPTH = 4;
+  localparam int GROUP_BEATS = TILES_PER_GROUP * TILE_BEATS;
+  localparam int BEAT_FIFO_DEPTH = 2 * TILE_BEATS;
+
+  function automatic logic block_event(logic valid, logic last, lh_blk_tag_t tag);
+    return valid && last && tag.ch == CH_W'(NUM_CH - 1);
+  endfunction
+
+  function automatic logic block_closes(logic valid, logic last, lh_blk_tag_t tag);
+    return block_event(valid, last, tag) && (tag.sym[2:0] == 3'd7 || tag.last);
+  endfunction
+
+  function automatic logic token_closes(logic valid, lh_sym_tag_t tag);
+    if (!valid) return 1'b0;
+    if (tag.abort) return tag.sym[2:0] != 3'd0;
+    return tag.sym[2:0] == 3'd7 || tag.last;
+  endfunction
+
+  // Write side open state once the events ahead of a stage are processed
+  function automatic logic open_after(logic open, logic blk_valid, logic blk_last,
+                                      lh_blk_tag_t blk_tag, logic tok_valid, lh_sym_tag_t tok_tag);
+    logic event_now;
+    logic close_now;
+    event_now = block_event(blk_valid, blk_last, blk_tag) || (tok_valid && !tok_tag.abort);
+    close_now = (event_now && (blk_valid ? (blk_tag.sym[2:0] == 3'd7 || blk_tag.last) :
+        (tok_tag.sym[2:0] == 3'd7 || tok_tag.last))) || (tok_valid && tok_tag.abort);
+    if (close_now) return 1'b0;
+    if (event_now) return 1'b1;
+    return open;
+  endfunction
+
+  logic s1_valid;
+  logic s1_last;
+  lh_blk_tag_t s1_tag;
+  logic s1_tok;
+  lh_sym_tag_t s1_tok_tag;
+  logic s2_valid;
+  logic s2_last;
+  lh_blk_tag_t s2_tag;
+  logic s2_tok;
+  lh_sym_tag_t s2_tok_tag;
+  logic wr_open;
+  logic open_s2;
+  logic open_s1;
+
+  assign s1_valid = u_wr.s1_valid_r;
+  assign s1_last = u_wr.s1_last_r;
+  assign s1_tag = u_wr.s1_tag_r;
+  assign s1_tok = u_wr.s1_tok_valid_r;
+  assign s1_tok_tag = u_wr.s1_tok_tag_r;
+  assign s2_valid = u_wr.s2_valid_r;
+  assign s2_last = u_wr.s2_last_r;
+  assign s2_tag = u_wr.s2_tag_r;
+  assign s2_tok = u_wr.s2_tok_valid_r;
+  assign s2_tok_tag = u_wr.s2_tok_tag_r;
+  assign wr_open = u_wr.open_r;
+  assign open_s2 = open_after(wr_open, s2_valid, s2_last, s2_tag, s2_tok, s2_tok_tag);
+  assign open_s1 = open_after(open_s2, s1_valid, s1_last, s1_tag, s1_tok, s1_tok_tag);
+
+  logic s1_block_close;
+  logic s1_token_close;
+  logic s2_block_close;
+  logic s2_token_close;
+  logic s1_frame_end;
+  logic s2_frame_end;
+
+  assign s1_block_close = block_closes(s1_valid, s1_last, s1_tag);
+  assign s1_token_close = token_closes(s1_tok, s1_tok_tag);
+  assign s2_block_close = block_closes(s2_valid, s2_last, s2_tag);
+  assign s2_token_close = token_closes(s2_tok, s2_tok_tag);
+  assign s1_frame_end = (block_event(
+      s1_valid, s1_last, s1_tag
+  ) && s1_tag.last) || (s1_tok && s1_tok_tag.last);
+  assign s2_frame_end = (block_event(
+      s2_valid, s2_last, s2_tag
+  ) && s2_tag.last) || (s2_tok && s2_tok_tag.last);
+
+  // Close FIFO and group FIFO entries
+  lh_ctdma_close_t close_entry[CLOSE_FIFO_DEPTH];
+  lh_ctdma_close_t group_entry[GROUP_FIFO_DEPTH];
+  int close_staged;
+  int close_frame_ends;
+  int group_frame_ends;
+  logic [STAGE_GROUPS-1:0] close_owned;
+  logic chain_ok;
+
+  always_comb begin
+    logic expected;
+    close_staged = 0;
+    close_frame_ends = 0;
+    close_owned = '0;
+    for (int slot = 0; slot < CLOSE_FIFO_DEPTH; slot++) begin
+      close_entry[slot] = u_close_fifo.store_r[CLOSE_PTR_W'(u_close_fifo.rd_ptr_r+slot)];
+      if (slot < int'(close_count)) begin
+        if (close_entry[slot].staged) begin
+          close_staged++;
+          close_owned[close_entry[slot].group] = 1'b1;
+        end
+        if (close_entry[slot].frame_end) close_frame_ends++;
+      end
+    end
+    group_frame_ends = 0;
+    for (int slot = 0; slot < GROUP_FIFO_DEPTH; slot++) begin
+      group_entry[slot] =
+          u_tile.u_group_fifo.store_r[CLOSE_PTR_W'(u_tile.u_group_fifo.rd_ptr_r + slot)];
+      if (slot < int'(u_tile.group_count) && group_entry[slot].frame_end) group_frame_ends++;
+    end
+
+    // Closed groups alternate, newest first
+    chain_ok = 1'b1;
+    expected = !u_wr.group_r;
+    if (u_wr.o_close_valid && u_wr.o_close.staged) begin
+      if (u_wr.o_close.group != expected) chain_ok = 1'b0;
+      expected = !expected;
+    end
+    for (int slot = CLOSE_FIFO_DEPTH - 1; slot >= 0; slot--) begin
+      if (slot < int'(close_count) && close_entry[slot].staged) begin
+        if (close_entry[slot].group != expected) chain_ok = 1'b0;
+        expected = !expected;
+      end
+    end
+    if (u_tile.job_active_r && u_tile.job_group_r != expected) chain_ok = 1'b0;
+  end
+
+  // Credit count
+  int engine_held;
+  int closing;
+  int in_close;
+  int issued;
+  int in_flight;
+  int tail;
+  int returning;
+  int partial;
+
+  always_comb begin
+    engine_held = int'(in_sym_r || sym_r != '0);
+    closing = int'(s1_block_close) + int'(s1_token_close) + int'(s2_block_close) +
+        int'(s2_token_close);
+    in_close = int'(u_wr.o_close_valid && u_wr.o_close.staged);
+    issued = int'({u_tile.tile_r, u_tile.beat_r});
+    in_flight = int'(u_tile.beat_count) + int'(u_tile.rd1_valid_r) + int'(u_tile.rd2_valid_r);
+    tail = u_tile.job_active_r ? int'(issued < in_flight) : int'(in_flight != 0);
+    returning = int'(u_tile.credit_pending_r) + int'(u_tile.o_stage_credit);
+    partial = (issued - int'(u_tile.rd1_valid_r) - int'(u_tile.rd2_valid_r)) & (TILE_BEATS - 1);
+  end
+
+  // Frame ends held along the path
+  int frame_ends;
+
+  always_comb begin
+    frame_ends = int'(frame_open_r) + int'(s1_frame_end) + int'(s2_frame_end) +
+        int'(u_wr.o_close_valid && u_wr.o_close.frame_end) + close_frame_ends + group_frame_ends +
+        int'(u_tile.o_frame_valid);
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      // Credits and owners
+      assert (int'(credits_r) + engine_held + closing + in_close + close_staged +
+              int'(u_tile.job_active_r) + tail + returning == STAGE_GROUPS);
+      assert (chain_ok);
+      for (int group = 0; group < STAGE_GROUPS; group++) begin
+        assert (owned_r[group] == (close_owned[group] ||
+                (u_tile.job_active_r && u_tile.job_group_r == 1'(group))));
+      end
+
+      // Engine and write side
+      assert (open_s1 == (sym_r != '0));
+      if (s2_tok && s2_tok_tag.abort) assert (wr_open == (s2_tok_tag.sym[2:0] != 3'd0));
+      if (s1_tok && s1_tok_tag.abort) assert (open_s2 == (s1_tok_tag.sym[2:0] != 3'd0));
+      if (in_sym_r) assert (frame_open_r);
+      if (s1_valid && !s1_block_close) assert (engine_held != 0);
+      if (s2_valid && !s2_block_close)
+        assert (engine_held != 0 || s1_block_close || s1_token_close);
+      if (stg_we != '0)
+        assert ((stg_group == u_wr.group_r && (engine_held != 0 || closing != 0)) ||
+                (u_wr.o_close_valid && u_wr.o_close.staged && stg_group == u_wr.o_close.group));
+      assert (!(s1_valid && s1_tok));
+      assert (!(s2_valid && s2_tok));
+      if (s1_valid) assert (s1_tag.inverse);
+      if (s2_valid) assert (s2_tag.inverse);
+
+      // Frames
+      assert (int'(live_r) <= NUM_CTX);
+      assert (frame_ends <= int'(live_r));
+      if (u_wr.o_close_valid && !u_wr.o_close.staged) assert (u_wr.o_close.frame_end);
+      for (int slot = 0; slot < CLOSE_FIFO_DEPTH; slot++) begin
+        if (slot < int'(close_count) && !close_entry[slot].staged)
+          assert (close_entry[slot].frame_end);
+      end
+      if (u_wr.o_close_valid && u_wr.o_close.staged && !u_wr.o_close.frame_end)
+        assert (frame_open_r || s1_frame_end || s2_frame_end);
+      if ((s2_block_close && !s2_tag.last) || (s2_token_close && !s2_tok_tag.last))
+        assert (frame_open_r || s1_frame_end);
+      if ((s1_block_close && !s1_tag.last) || (s1_token_close && !s1_tok_tag.last))
+        assert (frame_open_r);
+      if (u_wr.o_close_valid && u_wr.o_close.staged) assert (close_count < 3'(CLOSE_FIFO_DEPTH));
+
+      // FIFOs
+      assert (close_count <= CLOSE_FIFO_DEPTH);
+      assert (u_close_fifo.wr_ptr_r == CLOSE_PTR_W'(u_close_fifo.rd_ptr_r + close_count));
+      assert (u_tile.group_count <= GROUP_FIFO_DEPTH);
+      assert (u_tile.u_group_fifo.wr_ptr_r ==
+              CLOSE_PTR_W'(u_tile.u_group_fifo.rd_ptr_r + u_tile.group_count));
+      assert (u_tile.addr_count <= 4);
+
+      // Tile writer
+      assert (reading_r == u_tile.job_active_r);
+      if (u_tile.job_active_r) begin
+        assert (read_group_r == u_tile.job_group_r);
+        assert (int'(reads_r) == issued);
+      end else begin
+        assert (issued == 0);
+      end
+      assert (in_flight <= BEAT_FIFO_DEPTH);
+      assert (((int'(u_tile.sent_r) + in_flight) & (GROUP_BEATS - 1)) == issued);
+      assert (int'(u_tile.granted_r) + TILE_BEATS * int'(u_tile.addr_count) +
+              partial == int'(u_tile.beat_count));
+      if (u_tile.rd1_valid_r)
+        assert (u_tile.rd1_tile_end_r == (((issued - 1) & (TILE_BEATS - 1)) == TILE_BEATS - 1));
+      if (u_tile.rd2_valid_r)
+        assert (u_tile.rd2_tile_end_r ==
+                (((issued - 1 - int'(u_tile.rd1_valid_r)) & (TILE_BEATS - 1)) == TILE_BEATS - 1));
+      assert (u_tile.credit_pending_r != 2'd3);
+    end
+  end
 `endif
 
 endmodule
