@@ -20,11 +20,6 @@ Not yet run or not met
   ``c_map_write_slverr``, ``c_map_write_decerr``, ``c_list_write_slverr`` and
   ``c_list_write_decerr``. The unit tests of the corner turn, the map export
   and the detector do cover those responses.
-* Two proofs of ``make formal`` are bounded rather than complete. The W-beat
-  order of the master port holds to depth 12 and the ownership of the
-  corner-turn staging groups to depth 26, which is too shallow to reuse a
-  group that held data. The progress bounds (16 cycles) are upper bounds that
-  were found to hold, not tight ones, and have no simulation copy.
 * CI takes longer than its aim of half an hour on a loaded machine. The
   figure of the last run is in the README.
 
@@ -37,13 +32,6 @@ Tests and proofs listed in dv/known_fails.txt
   ports. The check now runs only on watched frames, but the mended test had
   not completed a run when this was written, so it stays listed until it
   has.
-* The proof ``ingest_bank_owner`` of ``make formal`` is undecided (UNKNOWN).
-  It was written as an unbounded k-induction before the framer learned to end
-  a frame early when an abort comes after the frame's last beat, and two of
-  its helper lemmas about the framer state (an open frame implies the running
-  state, and the symbol counter rule) fail in the induction step with the
-  current framer. The ownership property itself is still checked in
-  simulation by the bind file in the ingest and top-level testbenches.
 
 Open points
 -----------
@@ -65,16 +53,21 @@ Open points
   are not counted in that choice, and before layout the address nets of the
   large tilings fan out to up to 32 macros unbuffered, which are the worst
   paths of ``make synth``.
-* A skipped frame can hold the mapper for a whole frame (DR20). When the last
-  symbols of the frame before it were dropped after their references were
-  stored, those references fill the store and nothing frees them until the
-  next frame is needed, and the skipped frame's packets still wait for a free
-  slot although they are discarded. The frame after the skipped one then
-  drops symbols, which are counted; no data of two frames is mixed. The fix
-  is described in design_review.rst and has no test yet.
-* Stored references of a frame that is skipped after they arrived are freed
-  only when they reach the head of the reference store. ``REF_ERRORS`` also
-  counts malformed packets of a skipped frame.
+* Stored references of a frame that is skipped after they arrived, and those
+  of dropped symbols, are freed only when they reach the head of the reference
+  store. They no longer hold the skipped frame's own packets, which need no
+  slot, but while the head waits for a symbol that is still on its way to the
+  transforms they can hold the first packets of the next frame.
+  ``REF_ERRORS`` also counts malformed packets of a skipped frame.
+* The divider trusts the scheduler's tokens only after the first reference
+  request of a run, because tokens of an aborted run can still pass after
+  ``ENABLE`` rises again. The references of symbols dropped before that
+  request are freed only when it comes.
+* The progress proof of the master port bounds each step against the room the
+  slave and the clients leave. A write request is granted by the third cycle
+  with room, a read request in the first, an offered beat of the oldest burst
+  at once, and whatever a slice holds is on the bus. No end-to-end time bound
+  is stated, because that needs a bound on the slave's latency.
 * An ``ABORT`` written one cycle after the beat that starts a frame can still
   stop that frame from starting, because the framer judges the start at its
   first sample rather than at the port cycle. The specification names only
