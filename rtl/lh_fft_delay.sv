@@ -46,14 +46,16 @@ module lh_fft_delay #(
       // Row r holds slots 2r and 2r + 1. An even beat waits in low_r and an
       // odd one in high_r, and the next even beat writes the pair to their
       // row, so the RAM access has a stage of its own. An odd beat reads the
-      // next row, whose two old beats go out in the following two cycles. The
-      // second of them comes from read data that the RAM holds through the
-      // write in between.
+      // next row, whose two old beats go out in the following two cycles.
+      // Read data is only valid in the cycle after the read, and the write in
+      // that cycle may change it, so the odd old beat is kept in hold_r and
+      // leaves from there.
       localparam int ROWS = DELAY / 2;
       localparam int ROW_W = SLOT_W - 1;
 
       logic [  WIDTH-1:0] low_r;
       logic [  WIDTH-1:0] high_r;
+      logic [  WIDTH-1:0] hold_r;
       logic               write;
       logic [  ROW_W-1:0] row;
       logic [2*WIDTH-1:0] row_rdata;
@@ -78,7 +80,11 @@ module lh_fft_delay #(
           .o_rdata(row_rdata)
       );
 
-      assign o_data = slot_r[0] ? row_rdata[WIDTH+:WIDTH] : row_rdata[WIDTH-1:0];
+      always_ff @(posedge i_clk) begin
+        if (!slot_r[0]) hold_r <= row_rdata[WIDTH+:WIDTH];
+      end
+
+      assign o_data = slot_r[0] ? hold_r : row_rdata[WIDTH-1:0];
     end else begin : g_flops
       logic [WIDTH-1:0] data_line_r[DELAY];
 
