@@ -146,6 +146,26 @@ module lh_doppler_acc
 
   assign o_stall = p2_valid_r && full_r[p2_bank_r];
 
+  // Accumulator read data. The word read on the even slot is taken on the
+  // next advance, which may come many free clocks later, and a bank may change
+  // its read data on any edge after the read, so the word is kept in
+  // acc_hold_r once its cycle has passed.
+  logic acc_read;
+  logic acc_fresh_r;
+  logic [WORD_W-1:0] acc_hold_r;
+  logic [WORD_W-1:0] acc_rdata;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) acc_fresh_r <= 1'b0;
+    else acc_fresh_r <= acc_read;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_fresh_r) acc_hold_r <= bank_rdata[p2_bank_r];
+  end
+
+  assign acc_rdata = acc_fresh_r ? bank_rdata[p2_bank_r] : acc_hold_r;
+
   // Pair assembly
   logic [POW_W-1:0] a1_pow_r;
   logic [WORD_W-1:0] b_old_r;
@@ -161,7 +181,7 @@ module lh_doppler_acc
     if (i_adv) begin
       a1_pow_r <= pow_r;
       if (p2_odd_r) begin
-        b_old_r <= p2_first_ch_r ? '0 : bank_rdata[p2_bank_r];
+        b_old_r <= p2_first_ch_r ? '0 : acc_rdata;
         b_lo_r <= a1_pow_r;
         b_hi_r <= pow_r;
         b_word_r <= p2_word_r;
@@ -202,7 +222,6 @@ module lh_doppler_acc
   end
 
   // Accumulator accesses
-  logic acc_read;
   logic acc_write;
   logic row_done;
 

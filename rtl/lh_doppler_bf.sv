@@ -59,6 +59,7 @@ module lh_doppler_bf #(
       .WIDTH(2 * OUT_W)
   ) u_delay (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_adv  (i_adv && i_active),
       .i_slot (slot),
       .i_wdata({keep_im, keep_re}),
