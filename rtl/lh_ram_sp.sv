@@ -1,10 +1,12 @@
 // Single-port RAM wrapper
 //
-// One access per clock, read data registered and held until the next read.
-// With LH_ASAP7_MACROS defined, an array over 4,096 bits is tiled in width and
-// depth from the ASAP7 macro shape that gives the least total macro area. The
-// behavioural array is used everywhere else, so simulation starts from
-// whatever the simulator puts in it.
+// One access per clock. Read data is valid only in the cycle after the read,
+// and the next edge of i_clk may change it, whether that edge writes, reads or
+// finds i_ce low, so a user that needs the word longer keeps it in its own
+// register. With LH_ASAP7_MACROS defined, an array over 4,096 bits is tiled in
+// width and depth from the ASAP7 macro shape that gives the least total macro
+// area. The behavioural array is used everywhere else, so simulation starts
+// from whatever the simulator puts in it.
 module lh_ram_sp #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32,
@@ -278,11 +280,21 @@ module lh_ram_sp #(
   end else begin : g_behav
     logic [WIDTH-1:0] mem[DEPTH];
 
+`ifndef SYNTHESIS
+    logic read_r;
+
+    always_ff @(posedge i_clk) read_r <= i_ce && !i_we;
+`endif
+
     always_ff @(posedge i_clk) begin
-      if (i_ce) begin
-        if (i_we) mem[i_addr] <= i_wdata;
-        else o_rdata <= mem[i_addr];
-      end
+      if (i_ce && i_we) mem[i_addr] <= i_wdata;
+      if (i_ce && !i_we) o_rdata <= mem[i_addr];
+`ifndef SYNTHESIS
+      // Checker only, never synthesized. The first edge after a read that
+      // does not read again inverts the read data, so a user that relies on
+      // the word beyond the cycle after its read fails in simulation.
+      else if (read_r) o_rdata <= ~o_rdata;
+`endif
     end
   end
 

@@ -10,12 +10,16 @@ module fakeram7_256x32 (
 
   logic [31:0] mem[256];
 
-  // One access a clock, read data held until the next read
+  logic read_r;
+
+  // A real macro may change rd_out on any edge after the read, so the first
+  // edge that does not read inverts it and users that keep the word too long
+  // fail in simulation
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) mem[addr_in] <= wd_in;
-      else rd_out <= mem[addr_in];
-    end
+    read_r <= ce_in && !we_in;
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    else if (read_r) rd_out <= ~rd_out;
   end
 
 endmodule

@@ -1,5 +1,6 @@
-// RAM wrapper on the ASAP7 macro models: shape choice, tiling and read data
-// held between reads, for the array sizes of the design and a few odd ones
+// RAM wrapper on the ASAP7 macro models: shape choice, tiling and read data in
+// the cycle after each read, for the array sizes of the design and a few odd
+// ones
 module tb_ram_macros;
 
   localparam int NUM_CASES = 14;
@@ -50,6 +51,7 @@ module tb_ram_macros;
     logic [WIDTH-1:0] held;
     bit held_known;
     int reads_checked;
+    int stale_checked;
 
     lh_ram_sp #(
         .DEPTH(DEPTH),
@@ -91,34 +93,50 @@ module tb_ram_macros;
     end
 
     // Random accesses, one a cycle at most, biased to the ends of the array
-    // where the tiles meet. The read data must show the last word read in
-    // every cycle until the next read.
+    // where the tiles meet. The read data must show the word read in the cycle
+    // after the read. The models invert it on the next edge that does not
+    // read, which must reach the wrapper output, or the designs checked on the
+    // models would not show a user that keeps read data too long.
     initial begin
       bit last_read;
+      bit stale;
       logic [AW-1:0] last_addr;
+      logic [WIDTH-1:0] fresh;
       ce = 1'b0;
       we = 1'b0;
       addr = '0;
       wdata = '0;
       last_read = 1'b0;
+      stale = 1'b0;
       last_addr = '0;
+      fresh = '0;
       held = '0;
       held_known = 1'b0;
       reads_checked = 0;
+      stale_checked = 0;
       foreach (written[word]) written[word] = 1'b0;
       for (int op = 0; op < OPS; op++) begin
         @(negedge clk);
         if (last_read) begin
           held = model[last_addr];
           held_known = written[last_addr];
+          fresh = rdata;
           if (held_known) reads_checked++;
-        end
-        if (held_known && rdata != held) begin
-          $error("%0d x %0d: read data %h, expected %h from word %0d", DEPTH, WIDTH, rdata, held,
-                 last_addr);
-          errors++;
+          if (held_known && rdata != held) begin
+            $error("%0d x %0d: read data %h, expected %h from word %0d", DEPTH, WIDTH, rdata, held,
+                   last_addr);
+            errors++;
+          end
+        end else if (stale) begin
+          stale_checked++;
+          if (rdata != ~fresh) begin
+            $error("%0d x %0d: read data %h after a non-read edge, expected the model's %h", DEPTH,
+                   WIDTH, rdata, ~fresh);
+            errors++;
+          end
         end
 
+        stale = last_read;
         ce = ($urandom_range(0, 3) != 0);
         we = (op < DEPTH / 2) || ($urandom_range(0, 1) == 1);
         case ($urandom_range(
@@ -139,8 +157,9 @@ module tb_ram_macros;
 
       @(negedge clk);
       ce = 1'b0;
-      if (reads_checked < OPS / 8) begin
-        $error("%0d x %0d: only %0d reads checked", DEPTH, WIDTH, reads_checked);
+      if (reads_checked < OPS / 8 || stale_checked < OPS / 8) begin
+        $error("%0d x %0d: only %0d reads and %0d stale cycles checked", DEPTH, WIDTH,
+               reads_checked, stale_checked);
         errors++;
       end
       finished++;
