@@ -143,6 +143,17 @@ groups at reset, one taken when the first symbol of a group (``sym % 8 ==
 0``, processed or token) passes, and one returned on each ``o_stage_credit``
 pulse.
 
+Each delay-feedback stage keeps its feedback beats in a delay line
+(``lh_fft_delay``) that every edge of the engine's clock moves by one beat.
+Lines of 32 beats and more keep two beats per row of a single-port RAM. The
+beats of an even and an odd slot are written together as one row on the next
+even beat, and every odd beat reads the row that leaves next, so the RAM sees
+one access a cycle and each access has a stage of its own. The row's first
+beat leaves from the RAM output in the cycle after the read. The second beat
+is needed a cycle later, after the write of the next pair, so it is loaded
+into a register of the line in the cycle after the read and leaves from
+there. Shorter lines are flop arrays written in place.
+
 Frequency buffer
 ----------------
 
@@ -236,6 +247,46 @@ pin is one flop and the OR in control. The Doppler engine needs its
 accumulator's stall of the next cycle for this, which the accumulator
 provides as ``o_stall_next``. Logic on the gated clock is reset while the gate
 is forced open by reset.
+
+RAMs
+----
+
+Every RAM is an ``lh_ram_sp``, a single-port array with one access per clock.
+With ``LH_ASAP7_MACROS`` defined, as in synthesis, an array over 4,096 bits is
+tiled from the platform's fakeram macros. Otherwise it is a behavioural
+array.
+
+Read data is valid in the cycle after the read, and only in that cycle. The
+next edge of the RAM's clock may change it, whether that edge writes, reads
+or finds ``i_ce`` low. A user that needs the word for longer loads it into a
+register of its own in the cycle it is valid. The platform's macro models
+return the old word of the written address on a write and X on an edge with
+the enable low, and the wrapper lowers the enable of every macro outside the
+addressed row, so not even an idle cycle keeps the word. A real macro may or
+may not hold it. A RAM on a gated clock sees no edge while its gate is
+closed, but the gate also opens for the debug override, test mode and reset,
+so a gated clock does not keep the word either.
+
+The users that keep a word beyond its cycle are listed below.
+
+==========================  ==================================================
+User                        Word kept
+==========================  ==================================================
+``lh_fft_delay``            second beat of the row read, needed after the
+                            write that follows the read
+``lh_doppler_delay``        slot prefetched from the other bank, needed at
+                            the next advance (lines of 128 slots and more)
+``lh_doppler_acc``          accumulator word read on the even slot, needed at
+                            the next advance
+``lh_doppler``              window word, which a table access may replace
+                            before the next advance
+==========================  ==================================================
+
+Simulation enforces the rule. Outside synthesis the behavioural array inverts
+its read data on the first edge after a read that does not read again, and
+the macro models in ``dv/models`` do the same, so a user that relies on the
+word for longer fails its tests. The ``ram_macros`` and
+``xform_engine_macros`` tests run the wrapper on the macro models.
 
 Number formats
 --------------
