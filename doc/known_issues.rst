@@ -41,13 +41,6 @@ Open points
   streams that keep running through reset at a skew, the channels lose
   different numbers of beats and one channel ends up a beat out of step. The
   top-level reset test runs with zero skew across reset for this reason.
-* The shared engine's delay lines of 32 beats and more, and the Doppler
-  engine's delay lines, keep two beats per RAM row and rely on the RAM
-  holding its read data through the write that follows a read, as
-  ``lh_ram_sp`` and our macro models do. The platform's fakeram models return
-  the old word on a write instead. A macro that does not hold would need one
-  144-bit register per RAM line in the shared engine (432 flops in all) and
-  the same in the Doppler engine.
 * The least-area macro choice gives 395 macros, many of them small (64 x 22
   in the frequency buffer). The placement halo and the routing around them
   are not counted in that choice, and before layout the address nets of the
