@@ -1,8 +1,14 @@
 # Lhotse-ISAC synthesis on ASAP7, default build (CFAR_EN = 1, MAP_EXPORT_EN = 1)
 
+# LH_UNIT selects one module of the design as the top, for layout unit by unit.
+# Every unit reads the whole file list, because some units share modules
+# (lh_cfar uses the float converter of lh_doppler), and the flow elaborates
+# only what the top instantiates.
+LH_UNIT ?= lh_isac
+
 export PLATFORM    = asap7
-export DESIGN_NAME = lh_isac
-export DESIGN_NICKNAME = lh_isac
+export DESIGN_NAME = $(LH_UNIT)
+export DESIGN_NICKNAME = $(LH_UNIT)
 
 LH_ROOT := $(realpath $(dir $(DESIGN_CONFIG))..)
 
@@ -10,7 +16,9 @@ LH_ROOT := $(realpath $(dir $(DESIGN_CONFIG))..)
 export VERILOG_FILES = $(addprefix $(LH_ROOT)/,$(shell cd $(LH_ROOT) && awk -f syn/flist.awk rtl/lh_isac.f))
 export SDC_FILE      = $(LH_ROOT)/syn/constraint.sdc
 
+ifeq ($(LH_UNIT),lh_isac)
 export VERILOG_TOP_PARAMS = CFAR_EN 1 MAP_EXPORT_EN 1
+endif
 export VERILOG_DEFINES    = -D SYNTHESIS -D LH_ASAP7_MACROS -D LH_ASAP7_CELLS -D OPENROAD_CLKGATE
 
 # Front end and mapping

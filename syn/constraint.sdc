@@ -1,6 +1,6 @@
 # Lhotse-ISAC block constraints, ASAP7 units (ps)
 
-current_design lh_isac
+current_design $::env(DESIGN_NAME)
 
 set clk_period 3255.0
 set io_max [expr {0.2 * $clk_period}]
