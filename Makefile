@@ -47,7 +47,7 @@ ifeq ($(COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
 endif
 
-.PHONY: all ci lint elab test coverage coverage-report formal mutants synth clean $(addprefix run-,$(TESTS))
+.PHONY: all ci lint elab test coverage coverage-report formal mutants synth clean pnr $(addprefix run-,$(TESTS))
 
 all: lint elab test
 
@@ -231,3 +231,24 @@ mutants:
 
 print-top-%:
 	@echo $($*_TOP)
+
+# Layout of one unit or a list of units (LH_UNIT, default the whole block) with
+# the OpenROAD flow scripts, each from its own copy of rtl/ and syn/ in
+# $(PNR_DIR)/<unit>, followed by syn/pnr_check.py on the flow's reports. This
+# is not part of CI, because a unit takes up to an hour and 18 GB. The target
+# fails on the first unit whose flow or check fails.
+LH_UNIT ?= lh_isac
+PNR_DIR ?= $(BUILD)/pnr
+PNR_CORES ?= 4
+
+pnr:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "pnr: FLOW_HOME must point to the flow folder of the OpenROAD flow scripts"; exit 1; fi
+	@for unit in $(LH_UNIT); do \
+	  dir=$(PNR_DIR)/$$unit; rm -rf $$dir && mkdir -p $$dir && cp -r rtl syn $$dir/ || exit 1; \
+	  echo "pnr: $$unit, log in $$dir/flow.log"; \
+	  MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$unit/syn/config.mk LH_UNIT=$$unit NUM_CORES=$(PNR_CORES) \
+	    finish > $$dir/flow.log 2>&1 || { tail -30 $$dir/flow.log; echo "pnr: the flow failed on $$unit"; exit 1; }; \
+	  $(PYTHON) syn/pnr_check.py $$dir $$unit || { echo "pnr: $$unit failed the layout checks"; exit 1; }; \
+	done
