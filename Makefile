@@ -232,23 +232,28 @@ mutants:
 print-top-%:
 	@echo $($*_TOP)
 
-# Layout of one unit or a list of units (LH_UNIT, default the whole block) with
-# the OpenROAD flow scripts, each from its own copy of rtl/ and syn/ in
-# $(PNR_DIR)/<unit>, followed by syn/pnr_check.py on the flow's reports. This
-# is not part of CI, because a unit takes up to an hour and 18 GB. The target
-# fails on the first unit whose flow or check fails.
-LH_UNIT ?= lh_isac
+# Layout of one unit or a list of units (LH_UNIT) with the OpenROAD flow
+# scripts, each from its own copy of rtl/ and syn/ in $(PNR_DIR)/<unit>,
+# followed by syn/pnr_check.py on the flow's reports. Units run one after the
+# other, and the target fails if the flow or the check failed on any of them.
+# This is not part of CI, because a unit of 20,000 cells takes most of an hour.
+LH_UNIT ?= $(PNR_UNITS)
+PNR_UNITS := lh_axi_mst lh_mapx lh_ctrl lh_ingest
 PNR_DIR ?= $(BUILD)/pnr
 PNR_CORES ?= 4
 
 pnr:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: FLOW_HOME must point to the flow folder of the OpenROAD flow scripts"; exit 1; fi
-	@for unit in $(LH_UNIT); do \
+	@failed=""; for unit in $(LH_UNIT); do \
 	  dir=$(PNR_DIR)/$$unit; rm -rf $$dir && mkdir -p $$dir && cp -r rtl syn $$dir/ || exit 1; \
 	  echo "pnr: $$unit, log in $$dir/flow.log"; \
-	  MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$unit/syn/config.mk LH_UNIT=$$unit NUM_CORES=$(PNR_CORES) \
-	    finish > $$dir/flow.log 2>&1 || { tail -30 $$dir/flow.log; echo "pnr: the flow failed on $$unit"; exit 1; }; \
-	  $(PYTHON) syn/pnr_check.py $$dir $$unit || { echo "pnr: $$unit failed the layout checks"; exit 1; }; \
-	done
+	  if MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
+	      DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$unit/syn/config.mk LH_UNIT=$$unit NUM_CORES=$(PNR_CORES) \
+	      finish > $$dir/flow.log 2>&1; then \
+	    $(PYTHON) syn/pnr_check.py $$dir $$unit || failed="$$failed $$unit"; \
+	  else \
+	    tail -30 $$dir/flow.log; echo "pnr: the flow failed on $$unit"; failed="$$failed $$unit"; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed on$$failed"; exit 1; fi
