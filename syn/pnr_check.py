@@ -81,7 +81,11 @@ def main():
     setup_count = value(final, "setup_violation_count", r"setup violation count ([0-9]+)")
     hold_count = value(final, "hold_violation_count", r"hold violation count ([0-9]+)")
 
-    # Size, from the final metrics
+    # Size, after synthesis and from the final metrics
+    synth_cells = re.findall(r"^ +([0-9]+) +\S+ cells$", read(f"{reports}/synth_stat.txt"), flags=re.M)
+    if len(synth_cells) != 1:
+        fail(f"{len(synth_cells)} cell totals in synth_stat.txt, not one")
+
     finish = metrics(f"{logs}/6_report.json", [
         "finish__design__instance__count__stdcell", "finish__design__instance__count__macros",
         "finish__design__instance__area__stdcell", "finish__design__instance__area__macros",
@@ -122,7 +126,8 @@ def main():
             peak = max(peak, int(memory))
 
     rows = [
-        ("standard cells", f"{finish['finish__design__instance__count__stdcell']:.0f}"),
+        ("cells after synthesis", synth_cells[0]),
+        ("standard cells after layout", f"{finish['finish__design__instance__count__stdcell']:.0f}"),
         ("macros", f"{finish['finish__design__instance__count__macros']:.0f}"),
         ("standard-cell area (um2)", f"{finish['finish__design__instance__area__stdcell']:.1f}"),
         ("macro area (um2)", f"{finish['finish__design__instance__area__macros']:.1f}"),

@@ -1,0 +1,142 @@
+Layout
+======
+
+We lay out Lhotse-ISAC on ASAP7 with the stock OpenROAD flow scripts, from
+the same ``syn/config.mk`` and ``syn/constraint.sdc`` that ``make synth``
+uses. The default build has 633,631 cells after synthesis. The flow routes
+about 30,000 cells an hour on our machines and needs 18 GB for 60,000, so the
+block is not laid out whole. Instead every instance of ``lh_isac`` (a unit)
+is laid out on its own, as the top of its own run, when it has at most 40,000
+cells after synthesis. The units are sized by the constants of ``lh_pkg`` and
+have no size parameters of their own, so a larger unit cannot be shrunk for
+layout. It is left out and listed below.
+
+Running it
+----------
+
+``make pnr LH_UNIT=lh_axi_mst`` lays out one unit, and ``LH_UNIT`` can also
+be a list, which runs in turn. Without ``LH_UNIT`` the target runs every unit
+of the table below that is within the limit. ``FLOW_HOME`` must point to the
+``flow`` folder of the OpenROAD flow scripts. Each unit runs in
+``$(BUILD)/pnr/<unit>/`` (or ``$(PNR_DIR)/<unit>/``) from its own copy of
+``rtl/`` and ``syn/``, with ``NUM_CORES = 4`` (``PNR_CORES``). The flow's
+output goes to ``flow.log`` there, and the reports are under
+``reports/asap7/<unit>/base/``. The target is not part of CI.
+
+After the flow has finished, ``syn/pnr_check.py`` reads the flow's reports,
+prints the figures of the results table and fails the unit if any of them
+misses. The target fails if the flow or the check failed on any unit.
+
+========================================  =======================================
+Report                                    What the check takes from it
+========================================  =======================================
+``reports/.../synth_stat.txt``            cells after synthesis
+``reports/.../6_finish.rpt``              worst setup and hold path after
+                                          detailed route, each with its corner,
+                                          total negative setup slack, setup and
+                                          hold violation counts
+``logs/.../6_report.json``                cells, macros, area, utilization, and
+                                          the worst slacks again, which must
+                                          agree with the report
+``logs/.../5_2_route.json``,              router DRC violations after the last
+``reports/.../5_route_drc.rpt``           iteration, which must agree
+``logs/.../5_2_route.log``                routing completed
+every step log                            run time and peak memory
+========================================  =======================================
+
+The check fails if a report is missing, a section it reads has a line it does
+not recognise, or a value it needs is absent. The flow itself stops with an
+error if any net is left unrouted after detailed route.
+
+Setup
+-----
+
+Top. ``LH_UNIT`` sets ``DESIGN_NAME`` in ``syn/config.mk``, and the default
+is ``lh_isac``, so ``make synth`` is unchanged. Every unit reads the whole
+source list of ``rtl/lh_isac.f``, because some units use modules of another
+(``lh_cfar`` uses the float converter of ``lh_doppler``). Yosys elaborates
+only what the top instantiates. The top-level parameters ``CFAR_EN`` and
+``MAP_EXPORT_EN`` are passed only to ``lh_isac``.
+
+Constraints. The SDC takes its ``current_design`` from ``DESIGN_NAME``, so
+the same file serves the block and every unit. The clock ``clk`` on ``i_clk``
+has a period of 3,255 ps. Every other input and every output has a maximum
+delay of 651 ps (20% of the period) and a minimum delay of 20 ps. These
+delays are taken from the clock as it arrives at one register of the design
+(``-reference_pin``), not at ``i_clk``. The flops on the other side of a port
+hang on the same clock tree, so they see the same insertion delay as ours.
+Taken from ``i_clk``, every input of ``lh_axi_mst`` missed hold by up to
+139 ps after clock tree synthesis, which is the insertion delay of the tree
+at the slow corner, and the hold repair ran out of buffers. Before clock tree
+synthesis the clock is ideal and the reference changes nothing.
+
+Corners. Setup and hold are timed at both corners, WC (SS, 0.63 V, 100 C) and
+BC (FF). The final report of the flow times both corners together and prints
+the worst path with its corner. So the hold figure below is the worst over
+both corners, and the hold slack at BC is at least that much. Parasitics
+after detailed route come from OpenRCX.
+
+Floorplan. Core utilization 40%, aspect ratio 1, 2 um margin, placement
+density 0.55, and a 2 um halo around every RAM macro. The small units have
+many ports for their size (``lh_axi_mst`` has 1,142 pins around a die of
+39 um square).
+
+Units
+-----
+
+Cells after synthesis, from the flow's ``synth`` step with ``LH_UNIT`` set
+to the unit, except for ``lh_xform``:
+
+==============  ==========  ====================================================
+Unit            Cells       Layout
+==============  ==========  ====================================================
+``lh_axi_mst``  3,357       laid out
+``lh_mapx``     5,908       laid out
+``lh_ctrl``     18,495      within the limit, not yet laid out
+``lh_ingest``   24,115      within the limit, not yet laid out
+``lh_ctdma``    56,428      over the limit
+``lh_refdiv``   89,052      over the limit
+``lh_cfar``     112,111     over the limit
+``lh_doppler``  (pending)   over the limit
+``lh_xform``    188,000     over the limit, estimated (see synthesis.rst)
+==============  ==========  ====================================================
+
+``lh_xform`` is the scheduler ``lh_xform_sched``, the clock gate and the
+transform core ``lh_fft_core``, and nearly all of its cells are in the core.
+One level down the largest module is therefore still far over the limit, and
+``lh_xform`` is not laid out at all.
+
+Results
+-------
+
+Every figure of this table was measured with ``make pnr LH_UNIT=<unit>`` and
+printed by ``syn/pnr_check.py``. Setup slack is the worst over both corners,
+and its path was at WC. Run time is the sum of the flow's steps on a machine
+shared with other jobs, and peak memory is that of the largest step.
+
+=================================  ==============  ==============
+Quantity                           ``lh_axi_mst``  ``lh_mapx``
+=================================  ==============  ==============
+cells after synthesis              3,357
+standard cells after layout        4,583
+RAM macros                         0
+standard-cell area                 581.3 um²
+macro area                         0
+utilization                        47.7%
+worst setup slack (WC)             +1,629.95 ps
+total negative setup slack         0
+worst hold slack (both corners)    +5.28 ps (WC)
+router DRC violations              0
+unrouted nets                      none
+run time                           41.1 min
+peak memory                        2.46 GB
+check                              passed
+=================================  ==============  ==============
+
+In ``lh_axi_mst`` the worst hold path runs from ``i_axi_rdata[116]``
+through its input buffer to the register of ``o_r_data[116]``, at the slow
+corner. Its 5 ps of slack is the clock skew between that register and the
+reference register of the port delays, which is what the hold margin of a
+port comes down to with this SDC. The worst setup path is combinational from
+``i_wr_req_valid`` to ``o_wr_req_ready``. The detailed router took 29 of the
+41 minutes and cleared 825 violations in four iterations.
