@@ -85,7 +85,7 @@ Units
 -----
 
 Cells after synthesis, from the flow's ``synth`` step with ``LH_UNIT`` set
-to the unit, except for ``lh_xform``:
+to the unit:
 
 ==============  ==========  ====================================================
 Unit            Cells       Layout
@@ -97,14 +97,14 @@ Unit            Cells       Layout
 ``lh_ctdma``    56,428      over the limit
 ``lh_refdiv``   89,052      over the limit
 ``lh_cfar``     112,111     over the limit
-``lh_doppler``  (pending)   over the limit
-``lh_xform``    188,000     over the limit, estimated (see synthesis.rst)
+``lh_doppler``  144,051     over the limit
+``lh_xform``    (see text)  over the limit
 ==============  ==========  ====================================================
 
 ``lh_xform`` is the scheduler ``lh_xform_sched``, the clock gate and the
-transform core ``lh_fft_core``, and nearly all of its cells are in the core.
-One level down the largest module is therefore still far over the limit, and
-``lh_xform`` is not laid out at all.
+transform core ``lh_fft_core``. The core alone has 193,004 cells after
+synthesis, so one level down the largest module is still far over the limit,
+and ``lh_xform`` is not laid out at all.
 
 Results
 -------
@@ -117,20 +117,20 @@ shared with other jobs, and peak memory is that of the largest step.
 =================================  ==============  ==============
 Quantity                           ``lh_axi_mst``  ``lh_mapx``
 =================================  ==============  ==============
-cells after synthesis              3,357
-standard cells after layout        4,583
-RAM macros                         0
-standard-cell area                 581.3 um²
-macro area                         0
-utilization                        47.7%
-worst setup slack (WC)             +1,629.95 ps
-total negative setup slack         0
-worst hold slack (both corners)    +5.28 ps (WC)
-router DRC violations              0
-unrouted nets                      none
-run time                           41.1 min
-peak memory                        2.46 GB
-check                              passed
+cells after synthesis              3,357           5,908
+standard cells after layout        4,583           7,114
+RAM macros                         0               4 (128x64)
+standard-cell area                 581.3 um²       907.4 um²
+macro area                         0               1,444.6 um²
+utilization                        47.7%           41.7%
+worst setup slack (WC)             +1,629.95 ps    +1,800.60 ps
+total negative setup slack         0               0
+worst hold slack (both corners)    +5.28 ps (WC)   +0.40 ps (BC)
+router DRC violations              0               0
+unrouted nets                      none            none
+run time                           41.1 min        48.4 min
+peak memory                        2.46 GB         4.31 GB
+check                              passed          passed
 =================================  ==============  ==============
 
 In ``lh_axi_mst`` the worst hold path runs from ``i_axi_rdata[116]``
@@ -140,3 +140,9 @@ reference register of the port delays, which is what the hold margin of a
 port comes down to with this SDC. The worst setup path is combinational from
 ``i_wr_req_valid`` to ``o_wr_req_ready``. The detailed router took 29 of the
 41 minutes and cleared 825 violations in four iterations.
+
+In ``lh_mapx`` the worst hold path is at the fast corner, from
+``i_cell_data[2]`` to the write data of a row macro, after the flow added 111
+hold buffers in clock tree synthesis. The worst setup path runs from
+``i_cell_valid`` to ``bank_addr_r``. The detailed router took 32 of the 48
+minutes and cleared 1,515 violations in four iterations.
