@@ -44,8 +44,9 @@ Report                                    What the check takes from it
 every step log                            run time and peak memory
 ========================================  =======================================
 
-The check fails if a report is missing, a section it reads has a line it does
-not recognise, or a value it needs is absent. The flow itself stops with an
+The check fails if a report is missing, a value section of the final report
+holds a line it does not recognise, a path section does not name exactly one
+corner and one slack, or a value it needs is absent. The flow itself stops with an
 error if any net is left unrouted after detailed route.
 
 Setup
@@ -65,9 +66,10 @@ delay of 651 ps (20% of the period) and a minimum delay of 20 ps. These
 delays are taken from the clock as it arrives at one register of the design
 (``-reference_pin``), not at ``i_clk``. The flops on the other side of a port
 hang on the same clock tree, so they see the same insertion delay as ours.
-Taken from ``i_clk``, every input of ``lh_axi_mst`` missed hold by up to
-139 ps after clock tree synthesis, which is the insertion delay of the tree
-at the slow corner, and the hold repair ran out of buffers. Before clock tree
+Taken from ``i_clk``, 631 endpoints of ``lh_axi_mst`` missed hold by up to
+139 ps after clock tree synthesis, because the insertion delay of the tree
+(158 ps at the slow corner) counted on the capture side only, and the hold
+repair of the flow stopped at its buffer limit. Before clock tree
 synthesis the clock is ideal and the reference changes nothing.
 
 Corners. Setup and hold are timed at both corners, WC (SS, 0.63 V, 100 C) and
