@@ -236,7 +236,8 @@ print-top-%:
 # scripts, each from its own copy of rtl/ and syn/ in $(PNR_DIR)/<unit>,
 # followed by syn/pnr_check.py on the flow's reports. Units run one after the
 # other, and the target fails if the flow or the check failed on any of them.
-# This is not part of CI, because a unit of 20,000 cells takes most of an hour.
+# This is not part of CI, because even a unit of 6,000 cells takes most of an
+# hour.
 LH_UNIT ?= $(PNR_UNITS)
 PNR_UNITS := lh_axi_mst lh_mapx lh_ctrl lh_ingest
 PNR_DIR ?= $(BUILD)/pnr
