@@ -100,7 +100,7 @@ Unit            Cells       Layout
 ``lh_refdiv``   89,052      over the limit
 ``lh_cfar``     112,111     over the limit
 ``lh_doppler``  144,051     over the limit
-``lh_xform``    (see text)  over the limit
+``lh_xform``    194,684     over the limit
 ==============  ==========  ====================================================
 
 ``lh_xform`` is the scheduler ``lh_xform_sched``, the clock gate and the
