@@ -86,8 +86,9 @@ many ports for their size (``lh_axi_mst`` has 1,142 pins around a die of
 Units
 -----
 
-Cells after synthesis, from the flow's ``synth`` step with ``LH_UNIT`` set
-to the unit:
+Cells after synthesis, from the flow's ``synth`` target run with the same
+``syn/config.mk`` and ``LH_UNIT`` set to the unit (for the two units laid
+out, ``make pnr`` gave the same counts):
 
 ==============  ==========  ====================================================
 Unit            Cells       Layout
