@@ -2338,6 +2338,7 @@ module tb_isac #(
 
   `include "dv/top/tests_gaps.svh"
   `include "tests_cfar.svh"
+  `include "tests_errors.svh"
 
   // Watchdog and test selection
   initial begin
@@ -2376,6 +2377,9 @@ module tb_isac #(
       "top_abort_start": test_abort_start();
       "top_abort_bank": test_abort_bank();
       "top_abort_tokens": test_abort_tokens();
+      "top_axi_error_tiles": test_axi_error_tiles();
+      "top_axi_error_exports": test_axi_error_exports();
+      "top_skip_after_drops": test_skip_after_drops();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

@@ -151,3 +151,22 @@ top_cfar0_scene_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_c
 GAP_TESTS := top_late_ref_max top_frame_skip top_zero_scale_blank top_abort_idle top_abort_start top_abort_bank top_abort_tokens $(SEED2_TESTS)
 $(foreach t,$(TOP_TESTS) top_fast_mem top_slow_mem $(GAP_TESTS) $(CFAR_TESTS) top_nomap_scene,$(eval $(t)_POST := \
   $(if $($(t)_POST),$($(t)_POST) && )$(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
+
+# Error responses on tile writes and reads, then on map headers and list
+# writes, each error frame followed by a clean one
+ERROR_TESTS := top_axi_error_tiles top_axi_error_exports
+TESTS += $(ERROR_TESTS)
+$(foreach t,$(ERROR_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 1200))
+top_axi_error_tiles_SEED := 17
+top_axi_error_exports_SEED := 19
+
+# The last symbols of a frame dropped with their references stored, then a
+# skipped frame: the mapper is not held and the frame after it is exact
+TESTS += top_skip_after_drops
+top_skip_after_drops_TOP := tb_isac
+top_skip_after_drops_ARGS := +test=top_skip_after_drops
+top_skip_after_drops_SEED := 21
+top_skip_after_drops_TIMEOUT := 1200
+
+$(foreach t,$(ERROR_TESTS) top_skip_after_drops,$(eval $(t)_POST := \
+  $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))

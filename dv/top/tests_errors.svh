@@ -1,0 +1,539 @@
+// AXI error responses on every client, and a skipped frame after dropped symbols
+
+// Error ranges in the memory model. A range is given as an offset into the
+// region of a context and is armed in every context at once, because the
+// specification does not say which context a frame takes. The first error
+// response in a range disarms it, and the ranges still waiting are armed again.
+typedef enum int {
+  REGION_CT,
+  REGION_MAP_HEADER,
+  REGION_LIST
+} error_region_e;
+
+class armed_error;
+  string name;
+  error_region_e region;
+  bit write;
+  logic [AXI_ID_W-1:0] id;
+  logic [ADDR_W-1:0] offset;
+  int bytes;
+  logic [1:0] resp;
+  int seq;
+  bit hit = 1'b0;
+  int ctx = -1;
+  logic [ADDR_W-1:0] addr;
+  int len;
+  longint cycle = -1;
+endclass
+
+localparam longint ERROR_SETTLE = 32;
+localparam int TILE_SYMBOLS = 8;
+localparam int TILE_BYTES = 256;
+localparam int ERROR_SYMBOL = 40;
+
+bit error_watch = 1'b0;
+armed_error armed[$];
+int error_hits = 0;
+int error_hits_reported = 0;
+longint error_last_cycle = -1;
+logic [ADDR_W+AXI_LEN_W-1:0] error_aw[4][$];
+logic [ADDR_W+AXI_LEN_W-1:0] error_ar[4][$];
+bit error_r_bad[4];
+logic [1:0] error_r_resp[4];
+
+function automatic logic [ADDR_W-1:0] region_base(error_region_e region, int ctx);
+  case (region)
+    REGION_CT: return CT_BASE + 40'(ctx) * CT_CTX_STRIDE;
+    REGION_MAP_HEADER: return MAP_HDR_BASE + 40'(ctx * MAP_HDR_BYTES);
+    default: return list_region(ctx);
+  endcase
+endfunction
+
+function automatic void rearm_errors();
+  logic [ADDR_W-1:0] low;
+  u_mem.clear_error_ranges();
+  foreach (armed[i]) begin
+    if (armed[i].hit) continue;
+    for (int k = 0; k < NUM_CTX; k++) begin
+      low = region_base(armed[i].region, k) + armed[i].offset;
+      u_mem.add_error_range(64'(low), 64'(low + 40'(armed[i].bytes)), armed[i].resp,
+                            armed[i].write, !armed[i].write);
+    end
+  end
+endfunction
+
+function automatic armed_error arm_error(string name, error_region_e region, bit write,
+                                         logic [ADDR_W-1:0] offset, int bytes, logic [1:0] resp,
+                                         int seq);
+  armed_error e;
+  e = new();
+  e.name = name;
+  e.region = region;
+  e.write = write;
+  case (region)
+    REGION_CT: e.id = write ? AXI_ID_TILE_WR : AXI_ID_TILE_RD;
+    REGION_MAP_HEADER: e.id = AXI_ID_MAP;
+    default: e.id = AXI_ID_LIST;
+  endcase
+  e.offset = offset;
+  e.bytes = bytes;
+  e.resp = resp;
+  e.seq = seq;
+  armed.push_back(e);
+  rearm_errors();
+  $display("cycle %0d: %s armed for frame %0d at offset %h, %0d bytes", cycle, name, seq, offset,
+           bytes);
+  return e;
+endfunction
+
+// An error burst at the ports, matched to the range that caused it
+function automatic void error_seen(bit write, logic [AXI_ID_W-1:0] id, logic [ADDR_W-1:0] addr,
+                                   int len, logic [1:0] resp);
+  armed_error match;
+  logic [ADDR_W-1:0] low;
+  int ctx;
+
+  error_hits++;
+  error_last_cycle = cycle;
+  match = null;
+  ctx = -1;
+  foreach (armed[i]) begin
+    if (armed[i].hit || armed[i].write != write || armed[i].id != id) continue;
+    for (int k = 0; k < NUM_CTX; k++) begin
+      low = region_base(armed[i].region, k) + armed[i].offset;
+      if (match == null && addr < low + 40'(armed[i].bytes) && burst_end(addr, len) >= low) begin
+        match = armed[i];
+        ctx = k;
+      end
+    end
+  end
+  if (match == null) begin
+    fail($sformatf("%s response %0d with ID %0d at %h and no range armed there",
+                   write ? "write" : "read", resp, id, addr));
+    return;
+  end
+  if (resp != match.resp) fail($sformatf("%s answered %0d", match.name, resp));
+  match.hit = 1'b1;
+  match.ctx = ctx;
+  match.addr = addr;
+  match.len = len;
+  match.cycle = cycle;
+  $display("cycle %0d: %s on the burst at %h of %0d beats, context %0d", cycle, match.name, addr,
+           len + 1, ctx);
+  rearm_errors();
+endfunction
+
+// Bursts by ID in order of their address, so each response finds its burst
+always @(posedge clk) begin
+  logic [ADDR_W+AXI_LEN_W-1:0] burst;
+  if (!rst_n || !error_watch) begin
+    for (int id = 0; id < 4; id++) begin
+      error_aw[id].delete();
+      error_ar[id].delete();
+      error_r_bad[id] = 1'b0;
+    end
+  end else begin
+    if (axi_awvalid && axi_awready) error_aw[axi_awid].push_back({axi_awaddr, axi_awlen});
+    if (axi_arvalid && axi_arready) error_ar[axi_arid].push_back({axi_araddr, axi_arlen});
+    if (axi_bvalid && axi_bready && error_aw[axi_bid].size() > 0) begin
+      burst = error_aw[axi_bid].pop_front();
+      if (axi_bresp != AXI_RESP_OKAY)
+        error_seen(1'b1, axi_bid, burst[AXI_LEN_W+:ADDR_W], int'(burst[AXI_LEN_W-1:0]), axi_bresp);
+    end
+    if (axi_rvalid && axi_rready && error_ar[axi_rid].size() > 0) begin
+      if (axi_rresp != AXI_RESP_OKAY) begin
+        error_r_bad[axi_rid]  = 1'b1;
+        error_r_resp[axi_rid] = axi_rresp;
+      end
+      if (axi_rlast) begin
+        burst = error_ar[axi_rid].pop_front();
+        if (error_r_bad[axi_rid])
+          error_seen(1'b0, axi_rid, burst[AXI_LEN_W+:ADDR_W], int'(burst[AXI_LEN_W-1:0]),
+                     error_r_resp[axi_rid]);
+        error_r_bad[axi_rid] = 1'b0;
+      end
+    end
+  end
+end
+
+// Each error counts once in AXI_ERRORS and raises AXI_ERROR, the only
+// interrupt these tests enable. We clear the bit after every error, so that
+// the next error and the clean frames are seen on their own.
+initial begin
+  int seen;
+  logic [31:0] value;
+  forever begin
+    @(posedge clk);
+    if (!error_watch || error_hits_reported == error_hits) continue;
+    while (cycle - error_last_cycle < ERROR_SETTLE) @(posedge clk);
+    seen = error_hits;
+    reg_read(REG_AXI_ERRORS, value);
+    if (value != 32'(seen))
+      fail($sformatf("AXI_ERRORS %0d after %0d error bursts", value, seen));
+    reg_read(REG_IRQ_STATUS, value);
+    if (!value[IRQ_AXI_ERROR] || !irq)
+      fail($sformatf("IRQ_STATUS %h, o_irq %0b after an error response", value, irq));
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_AXI_ERROR);
+    reg_read(REG_IRQ_STATUS, value);
+    @(posedge clk);
+    if (error_hits == seen && (value[IRQ_AXI_ERROR] || irq))
+      fail($sformatf("IRQ_STATUS %h, o_irq %0b after clearing AXI_ERROR", value, irq));
+    error_hits_reported = seen;
+  end
+end
+
+task automatic start_error_test();
+  start_block();
+  reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_AXI_ERROR);
+  error_watch = 1'b1;
+endtask
+
+// Every range was answered once, by the frame it was armed for, nothing is
+// left outstanding, and the clean frames raised no error
+task automatic finish_error_test();
+  logic [31:0] value;
+  frame_rec f;
+  while (error_hits_reported != error_hits) @(posedge clk);
+  foreach (armed[i]) begin
+    if (!armed[i].hit) begin
+      fail($sformatf("%s was never answered, so the case is not covered", armed[i].name));
+      continue;
+    end
+    f = find_frame(armed[i].seq);
+    if (f == null || f.ctx != armed[i].ctx)
+      fail($sformatf("%s hit context %0d, which is not the context of frame %0d", armed[i].name,
+                     armed[i].ctx, armed[i].seq));
+  end
+  if (monitor_axi_errors != armed.size())
+    fail($sformatf("%0d error bursts for %0d armed ranges", monitor_axi_errors, armed.size()));
+  if (u_mem.outstanding(1'b1) != 0 || u_mem.outstanding(1'b0) != 0)
+    fail($sformatf("idle with %0d write and %0d read bursts outstanding", u_mem.outstanding(1'b1),
+                   u_mem.outstanding(1'b0)));
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[IRQ_AXI_ERROR] || irq)
+    fail($sformatf("IRQ_STATUS %h, o_irq %0b after the clean frame", value, irq));
+  error_watch = 1'b0;
+  u_mem.clear_error_ranges();
+endtask
+
+// Memory words of a region that have been written
+function automatic int words_written(logic [ADDR_W-1:0] base, int bytes);
+  int count;
+  count = 0;
+  for (int offset = 0; offset < bytes; offset += 16)
+  if (u_mem.written(64'(base + 40'(offset)))) count++;
+  return count;
+endfunction
+
+function automatic logic [31:0] memory_word(logic [ADDR_W-1:0] addr);
+  logic [127:0] data;
+  data = u_mem.peek(64'(addr));
+  return data[32*addr[3:2]+:32];
+endfunction
+
+// The final headers are in memory as they were sent
+function automatic void check_final_headers(frame_rec f);
+  logic [ADDR_W-1:0] map_header;
+  logic [ADDR_W-1:0] list_header;
+  map_header  = MAP_HDR_BASE + 40'(f.ctx * MAP_HDR_BYTES);
+  list_header = list_region(f.ctx);
+  for (int w = 0; w < 16; w++) begin
+    if (memory_word(map_header + 40'(4 * w)) != f.map_words[w])
+      fail($sformatf("frame %0d: map header word %0d in memory is %h, sent %h", f.seq, w,
+                     memory_word(map_header + 40'(4 * w)), f.map_words[w]));
+    if (CFAR_EN && memory_word(list_header + 40'(4 * w)) != f.list_words[w])
+      fail($sformatf("frame %0d: list header word %0d in memory is %h, sent %h", f.seq, w,
+                     memory_word(list_header + 40'(4 * w)), f.list_words[w]));
+  end
+endfunction
+
+// Entries of a burst that got an error are not in memory, every other entry is
+function automatic void check_entries(frame_rec f, armed_error failed);
+  logic [ADDR_W-1:0] addr;
+  bit in_failed;
+  foreach (f.list_entries[i]) begin
+    addr = list_region(f.ctx) + 40'(LIST_HDR_BYTES + LIST_ENTRY_BYTES * i);
+    in_failed = failed != null && failed.ctx == f.ctx && addr >= failed.addr &&
+        addr <= burst_end(failed.addr, failed.len);
+    if (in_failed && u_mem.written(64'(addr)))
+      fail($sformatf("frame %0d: entry %0d in memory after its write failed", f.seq, i));
+    else if (!in_failed && u_mem.peek(64'(addr)) != f.list_entries[i])
+      fail($sformatf("frame %0d: entry %0d in memory is %h, sent %h", f.seq, i, u_mem.peek(
+           64'(addr)), f.list_entries[i]));
+  end
+endfunction
+
+function automatic armed_error error_of(int seq, error_region_e region);
+  foreach (armed[i]) if (armed[i].seq == seq && armed[i].region == region) return armed[i];
+  return null;
+endfunction
+
+// Read beats answered with an error are used as zero: the four channels of
+// the tile's symbols in both range bins of the pair. We change the model to
+// match and make sure that the map check can tell the difference.
+function automatic int zero_read_beats(frame_rec f, int pair, int first);
+  real earlier[];
+  real largest;
+  int changed;
+  int m;
+
+  m = f.num_symbols;
+  earlier = f.tlm.map;
+  for (int s = first; s < first + TILE_SYMBOLS; s++)
+  for (int row = 2 * pair; row < 2 * pair + 2; row++)
+  for (int c = 0; c < NUM_CH; c++) begin
+    f.tlm.profile_re[f.tlm.index(s, c, row)] = 0.0;
+    f.tlm.profile_im[f.tlm.index(s, c, row)] = 0.0;
+  end
+  f.tlm.finish_frame();
+  largest = f.tlm.max_cell();
+  changed = 0;
+  foreach (earlier[i])
+  if (!f.tlm.cell_matches(i / m, i % m, lh_tlm::to_binary32(earlier[i]), largest)) changed++;
+  return changed;
+endfunction
+
+function automatic logic [ADDR_W-1:0] tile_offset(int pair, int num_symbols);
+  return 40'((pair * num_symbols + ERROR_SYMBOL) * 32);
+endfunction
+
+// A read error for frame seq, armed once the frame before has finished and
+// before this frame's last sample, which every read of the frame waits for
+task automatic arm_read_error(int seq, int pair, logic [1:0] resp, string name);
+  frame_rec previous;
+  frame_rec f;
+  int changed;
+  previous = find_frame(seq - 1);
+  f = find_frame(seq);
+  while (!previous.checked) @(posedge clk);
+  if (f.last_sample_cycle >= 0)
+    fail($sformatf("frame %0d ended before its read error was armed, so the case is not covered",
+                   seq));
+  changed = zero_read_beats(f, pair, ERROR_SYMBOL);
+  $display("frame %0d: %0d cells move out of the bound with the failed beats as zero", seq,
+           changed);
+  if (changed == 0)
+    fail($sformatf("frame %0d: the map check cannot see the failed read beats", seq));
+  void'(arm_error(name, REGION_CT, 1'b0, tile_offset(pair, f.num_symbols), TILE_BYTES, resp, seq));
+endtask
+
+// A tile write of frame 0 answers DECERR, and one read beat range of frames 1
+// and 2 answers SLVERR and DECERR. Frame 0 ends with headers only, frames 1
+// and 2 have their maps with the failed beats as zero, and frame 3 is clean.
+task automatic test_axi_error_tiles();
+  localparam int M = 128;
+  lh_scene scene;
+  frame_rec first;
+  int pair;
+
+  start_error_test();
+  scene = standard_scene(51);
+  pair = scene.expected_row(0, 0) / 2;
+  planned_flags[0] = FLAG_VALID | FLAG_AXI_ERROR | FLAG_HEADERS_ONLY;
+  planned_flags[1] = FLAG_VALID | FLAG_AXI_ERROR;
+  planned_flags[2] = FLAG_VALID | FLAG_AXI_ERROR;
+  void'(arm_error("tile write DECERR", REGION_CT, 1'b1, tile_offset(pair, M), TILE_BYTES,
+                  AXI_RESP_DECERR, 0));
+  fork
+    run_frames(scene, '{M, M, M, M}, '{0, 0, 0, 0}, 1'b0, 1'b0);
+    begin
+      while (frames.size() < 4) @(posedge clk);
+      first = find_frame(0);
+      while (!first.checked) @(posedge clk);
+      if (first.ctx >= 0) begin
+        if (words_written(MAP_BASE + 40'(first.ctx) * MAP_CTX_STRIDE, RANGE_BINS * M * 4) != 0)
+          fail("frame 0: map rows in memory after a failed tile write");
+        if (CFAR_EN && words_written(list_region(first.ctx) + 40'(LIST_HDR_BYTES),
+                                     LIST_ENTRY_BYTES * int'(first.cfar.det_cap)) != 0)
+          fail("frame 0: list entries in memory after a failed tile write");
+        check_final_headers(first);
+      end
+      arm_read_error(1, pair, AXI_RESP_SLVERR, "tile read SLVERR");
+      arm_read_error(2, pair, AXI_RESP_DECERR, "tile read DECERR");
+
+      // A later frame may take either context again
+      check_final_headers(find_frame(1));
+      while (!find_frame(2).checked) @(posedge clk);
+      check_final_headers(find_frame(2));
+    end
+  join
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(4 * M, 0, 0, 0);
+  finish_error_test();
+endtask
+
+// The opening map header of frame 0 answers SLVERR and its first entry burst
+// DECERR, the opening map header of frame 1 DECERR and its opening list
+// header SLVERR. Both frames run to their final headers with AXI_ERROR, their
+// maps and lists complete, and frame 2 is clean.
+task automatic test_axi_error_exports();
+  localparam int M = 128;
+  lh_scene scene;
+  frame_rec f;
+
+  start_error_test();
+  scene = standard_scene(53);
+  planned_flags[0] = FLAG_VALID | FLAG_AXI_ERROR;
+  planned_flags[1] = FLAG_VALID | FLAG_AXI_ERROR;
+  void'(arm_error("map header SLVERR", REGION_MAP_HEADER, 1'b1, '0, MAP_HDR_BYTES,
+                  AXI_RESP_SLVERR, 0));
+  if (CFAR_EN)
+    void'(arm_error("list entry DECERR", REGION_LIST, 1'b1, 40'(LIST_HDR_BYTES), LIST_ENTRY_BYTES,
+                    AXI_RESP_DECERR, 0));
+  fork
+    run_frames(scene, '{M, M, M}, '{0, 0, 0}, 1'b0, 1'b0);
+    begin
+      while (frames.size() < 3) @(posedge clk);
+      f = find_frame(0);
+      while (!f.checked) @(posedge clk);
+      check_final_headers(f);
+      if (CFAR_EN) check_entries(f, error_of(0, REGION_LIST));
+
+      // The opening headers of frame 1 follow its last sample
+      f = find_frame(1);
+      if (f.last_sample_cycle >= 0)
+        fail("frame 1 ended before its errors were armed, so the case is not covered");
+      void'(arm_error("map header DECERR", REGION_MAP_HEADER, 1'b1, '0, MAP_HDR_BYTES,
+                      AXI_RESP_DECERR, 1));
+      if (CFAR_EN)
+        void'(arm_error("list header SLVERR", REGION_LIST, 1'b1, '0, LIST_HDR_BYTES,
+                        AXI_RESP_SLVERR, 1));
+      while (!f.checked) @(posedge clk);
+      check_final_headers(f);
+      if (CFAR_EN) check_entries(f, null);
+    end
+  join
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(3 * M, 0, 0, 0);
+  finish_error_test();
+  if (CFAR_EN && find_frame(0).list_entries.num() == 0)
+    fail("frame 0 has no list entry, so the failed entry write is not covered");
+endtask
+
+// Reference port holds by packet, counted from the marker
+longint ref_hold_run = 0;
+longint ref_hold_worst[int];
+
+always @(posedge clk) begin
+  int packet;
+  if (!rst_n) ref_hold_run = 0;
+  else if (ref_tvalid && !ref_tready) begin
+    ref_hold_run++;
+    packet = ref_last_cycle.size();
+    if (!ref_hold_worst.exists(packet) || ref_hold_worst[packet] < ref_hold_run)
+      ref_hold_worst[packet] = ref_hold_run;
+  end else ref_hold_run = 0;
+end
+
+// Map headers are held so that frames 0 to 2 keep every context, and the
+// receive streams stall from the start of the third-last symbol of frame 2
+// until frame 3 is due. The backlog then comes at one beat per clock, so the
+// last symbols of frame 2 find both symbol buffers full and are dropped while
+// their references sit in the store, and frame 3 is skipped. The store must
+// discard the references of both, so the mapper is not held once frame 2's
+// symbols have been used, and frame 4 drops nothing and has an exact map.
+task automatic test_skip_after_drops();
+  localparam int M = 128;
+  localparam int SKIPPED = 3;
+  localparam int LAST = SKIPPED * M - 1;
+  localparam int STALL_FROM = LAST - 2;
+  localparam longint STALL_CLOCKS = 3 * 2740 + 2000;
+  localparam longint SETTLE_CLOCKS = 3 * 2740;
+  localparam longint HOLD_LIMIT = 64;
+  localparam longint SKIP_LIMIT = 1_500_000;
+  lh_scene scene;
+  frame_rec last_frame;
+  logic [31:0] value;
+  logic [31:0] dropped;
+  longint release_cycle;
+  longint since;
+  longint due;
+  int held_packets;
+
+  start_block();
+  u_radio.gap_percent = 0;
+  scene = standard_scene(55);
+  planned_skips[SKIPPED] = 1'b1;
+  planned_unknown_drops[SKIPPED-1] = 1'b1;
+  u_mem.add_hold_range(64'(MAP_HDR_BASE), 64'(MAP_HDR_BASE + 40'(NUM_CTX * MAP_HDR_BYTES)));
+  release_cycle = -1;
+  fork
+    run_frames(scene, '{M, M, M, M, M}, '{0, 0, 0, 0, 0}, 1'b0, 1'b0);
+
+    begin
+      // Held frames end far past the latency target
+      @(posedge clk);
+      foreach (frames[i]) if (frames[i].seq < SKIPPED) frames[i].latency_target = 1'b0;
+
+      // Receive stall and backlog at the end of frame 2
+      while (!(frames.size() > 0 && frames[0].marker_cycle >= 0)) @(posedge clk);
+      wait_sample(longint'(scene.marker_offset) + scene.symbol_start(STALL_FROM));
+      u_radio.gap_percent = 100;
+      $display("cycle %0d: receive streams stalled at symbol %0d", cycle, STALL_FROM);
+      repeat (STALL_CLOCKS) @(posedge clk);
+      reg_read(REG_SYM_DROPPED, dropped);
+      if (dropped != 0) fail($sformatf("%0d symbols dropped before the stall ended", dropped));
+      if (ref_last_cycle.size() <= LAST)
+        fail($sformatf("%0d references in at the end of the stall, frame 2 needs %0d",
+                       ref_last_cycle.size(), LAST + 1));
+      u_radio.gap_percent = 0;
+      release_cycle = cycle;
+      $display("cycle %0d: receive streams released", cycle);
+
+      // Contexts are let go once the skip is counted
+      since = cycle;
+      do begin
+        repeat (500) @(posedge clk);
+        reg_read(REG_FRAMES_SKIPPED, value);
+        if (cycle - since > SKIP_LIMIT) begin
+          fail("no frame skipped with every context held");
+          break;
+        end
+      end while (value == 0);
+      reg_read(REG_STATUS, value);
+      $display("cycle %0d: frame skipped, STATUS %h", cycle, value);
+      if (value[STATUS_CTX_LIVE_LSB+:NUM_CTX] != '1)
+        fail($sformatf("frame skipped with live contexts %b", value[STATUS_CTX_LIVE_LSB+:NUM_CTX]));
+      reg_read(REG_FRAME_SEQ, value);
+      if (value != SKIPPED)
+        fail($sformatf("FRAME_SEQ %0d at the skip, expected %0d", value, SKIPPED));
+      u_mem.clear_hold_ranges();
+    end
+  join
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(5 * M, -1, 1, 0);
+
+  // Drops of frame 2, all from the backlog after the stall
+  last_frame = find_frame(SKIPPED - 1);
+  reg_read(REG_SYM_DROPPED, dropped);
+  $display("frame %0d: %0d symbols dropped, SYM_DROPPED %0d", last_frame.seq,
+           last_frame.header_dropped, dropped);
+  if (last_frame.header_dropped < 1 || last_frame.header_dropped > 3)
+    fail($sformatf("frame %0d dropped %0d symbols, the case needs 1 to 3 of its last three",
+                   last_frame.seq, last_frame.header_dropped));
+  if (dropped != 32'(M + last_frame.header_dropped))
+    fail($sformatf("SYM_DROPPED %0d, expected the skipped frame's %0d and frame %0d's %0d", dropped,
+                   M, last_frame.seq, last_frame.header_dropped));
+  for (int s = STALL_FROM; s <= LAST; s++)
+    if (ref_last_cycle.size() > s && ref_last_cycle[s] >= sample_cycle(first_useful_sample(scene, s)))
+      fail($sformatf("reference of symbol %0d came after its first useful sample", s));
+
+  // The mapper is not held for the skipped frame once frame 2 is done with
+  // the store, nor for frame 4
+  if (ref_last_cycle.size() != 5 * M)
+    fail($sformatf("%0d reference packets taken, expected %0d", ref_last_cycle.size(), 5 * M));
+  held_packets = 0;
+  for (int s = SKIPPED * M; s < 5 * M; s++) begin
+    due = frames[0].marker_cycle + scene.air_end_cycle(s) + u_mapper_a.late_cycles;
+    if (release_cycle < 0 || due < release_cycle + SETTLE_CLOCKS || !ref_hold_worst.exists(s))
+      continue;
+    if (ref_hold_worst[s] > HOLD_LIMIT) begin
+      if (held_packets < REPORT_LIMIT)
+        $display("  reference packet %0d held %0d cycles", s, ref_hold_worst[s]);
+      held_packets++;
+    end
+  end
+  if (held_packets != 0)
+    fail($sformatf("%0d reference packets of frames 3 and 4 held more than %0d cycles",
+                   held_packets, HOLD_LIMIT));
+endtask
