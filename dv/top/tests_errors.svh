@@ -426,19 +426,20 @@ always @(posedge clk) begin
 end
 
 // Map headers are held so that frames 0 to 2 keep every context, and the
-// receive streams stall from the start of the third-last symbol of frame 2
-// until frame 3 is due. The backlog then comes at one beat per clock, so the
-// last symbols of frame 2 find both symbol buffers full and are dropped while
-// their references sit in the store, and frame 3 is skipped. The store must
-// discard the references of both, so the mapper is not held once frame 2's
-// symbols have been used, and frame 4 drops nothing and has an exact map.
+// receive streams stall from the start of the fourth-last symbol of frame 2
+// until frame 3 is due. The block takes the backlog at one beat per two
+// clocks, faster than the engine, so the last symbols of frame 2 find both
+// symbol buffers full and are dropped while their references sit in the
+// store, and frame 3 is skipped. The store must discard the references of
+// both, so the mapper is not held once frame 2's symbols have been used, and
+// frame 4 drops nothing and has an exact map.
 task automatic test_skip_after_drops();
   localparam int M = 128;
   localparam int SKIPPED = 3;
   localparam int LAST = SKIPPED * M - 1;
-  localparam int STALL_FROM = LAST - 2;
-  localparam longint STALL_CLOCKS = 3 * 2740 + 2000;
-  localparam longint SETTLE_CLOCKS = 3 * 2740;
+  localparam int STALL_FROM = LAST - 3;
+  localparam longint STALL_CLOCKS = 4 * 2740 + 2000;
+  localparam longint SETTLE_CLOCKS = 4 * 2740;
   localparam longint HOLD_LIMIT = 64;
   localparam longint SKIP_LIMIT = 1_500_000;
   lh_scene scene;
@@ -508,8 +509,8 @@ task automatic test_skip_after_drops();
   reg_read(REG_SYM_DROPPED, dropped);
   $display("frame %0d: %0d symbols dropped, SYM_DROPPED %0d", last_frame.seq,
            last_frame.header_dropped, dropped);
-  if (last_frame.header_dropped < 1 || last_frame.header_dropped > 3)
-    fail($sformatf("frame %0d dropped %0d symbols, the case needs 1 to 3 of its last three",
+  if (last_frame.header_dropped < 1 || last_frame.header_dropped > LAST - STALL_FROM + 1)
+    fail($sformatf("frame %0d dropped %0d symbols, the case needs 1 to 4 of its last four",
                    last_frame.seq, last_frame.header_dropped));
   if (dropped != 32'(M + last_frame.header_dropped))
     fail($sformatf("SYM_DROPPED %0d, expected the skipped frame's %0d and frame %0d's %0d", dropped,
