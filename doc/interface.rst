@@ -108,8 +108,12 @@ beat every 5 clocks on average.
 
 The digital front end cannot be held, so the block accepts every beat while it
 is out of reset. ``o_rx_tready`` of a channel drops only when that channel has
-run ahead of the slowest channel by more than the skew FIFO holds (8 beats).
-Beats that arrive outside a frame are accepted and dropped. The four channels
+run ahead of the slowest channel by more than the skew FIFO holds (8 beats),
+or when beats come faster than the block takes them. The block takes one beat
+of every channel each two clocks, 2.5 times the full rate, so a front end that
+delivers a backlog at one beat a clock sees ``o_rx_tready`` low on every
+channel about half the time until the skew FIFOs drain. Beats that arrive
+outside a frame are accepted and dropped. The four channels
 are joined beat by beat: beat ``n`` of every channel belongs to the same
 sampling instant.
 
