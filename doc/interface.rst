@@ -549,8 +549,10 @@ are set in the final header, and no row is written, because the corner-turn
 region may still hold an older frame's samples. A failed read beat is used as
 zero and a failed map write is not retried. In both cases the frame runs to
 the end and ``AXI_ERROR`` is set in its header. The next frame starts clean.
-A failed entry write is not retried either, and the list runs to its final
-header, which has ``AXI_ERROR`` set. Each header carries the frame's flags as
+A failed entry write or opening header write is not retried either, the
+entries after it are still written, and the list runs to its final header,
+which has ``AXI_ERROR`` set. The same holds for the rows of a map whose
+opening header failed. Each header carries the frame's flags as
 they stand when it is written, so the map header of a frame does not show an
 error of a list write that came after it, and the other way round.
 
