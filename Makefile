@@ -231,3 +231,61 @@ mutants:
 
 print-top-%:
 	@echo $($*_TOP)
+
+# Gate-level simulation of the synthesized netlist, outside CI. NETLIST
+# defaults to the output of make synth. gate-reset starts every flop at X in
+# Icarus and checks the control outputs through reset and after it, and
+# gate-test runs GATE_TEST from dv/top/test.mk on the netlist in Verilator.
+# Both print their run time and peak memory.
+include dv/gate/gate.mk
+
+.PHONY: gate gate-reset gate-test gate-check
+
+gate: gate-reset gate-test
+
+gate-check:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(GATE_CELL_DIR)" ]; then \
+	  echo "gate: FLOW_HOME must point to the flow folder with the asap7 cell models"; exit 1; fi
+	@[ -f "$(NETLIST)" ] || { echo "gate: no netlist at $(NETLIST), run make synth or set NETLIST"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@echo "$(abspath $(NETLIST))" | cmp -s - $(GATE_DIR)/netlist.path || echo "$(abspath $(NETLIST))" > $(GATE_DIR)/netlist.path
+
+gate-reset: gate-check
+	@echo "gate-reset: compiling $(NETLIST) in Icarus"
+	@$(TIME) -v -o $(GATE_DIR)/reset_compile.time $(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset \
+	  $(GATE_RESET_SRC) > $(GATE_DIR)/reset_compile.log 2>&1 || \
+	  { grep -v "sorry: ifnone" $(GATE_DIR)/reset_compile.log | tail -20; echo "gate-reset: compile failed"; exit 1; }
+	@$(TIME) -v -o $(GATE_DIR)/reset_run.time $(VVP) -n $(GATE_DIR)/reset.vvp +reset_cycles=$(GATE_RESET_CYCLES) > $(GATE_DIR)/reset.log 2>&1; \
+	  echo $$? > $(GATE_DIR)/reset.rc
+	@for step in compile run; do awk -v step=$$step '/Elapsed/ {time = $$NF} /Maximum resident/ {mem = $$NF} \
+	  END {printf "gate-reset: %s %s, peak %.1f GB\n", step, time, mem / 1048576}' $(GATE_DIR)/reset_$$step.time; done
+	@grep -v "^VCD\|sorry" $(GATE_DIR)/reset.log | tail -16
+	@if [ "$$(cat $(GATE_DIR)/reset.rc)" = 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/reset.log \
+	    && ! grep -q -E '^ERROR|TEST FAILED' $(GATE_DIR)/reset.log; then echo "PASS gate-reset"; \
+	else echo "FAIL gate-reset (log $(GATE_DIR)/reset.log)"; exit 1; fi
+
+$(GATE_DIR)/sim/Vtb_isac: $(GATE_DIR)/netlist.path $(NETLIST) $(SIM_DEPS) dv/gate/gate.mk
+	@mkdir -p $(dir $@)
+	@echo "gate-test: building tb_isac on $(NETLIST) in Verilator, log in $(dir $@)build.log"
+	@$(TIME) -v -o $(GATE_DIR)/build.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) $(GATE_TB_SRC) --top-module tb_isac \
+	  -Mdir $(dir $@) -o Vtb_isac > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
+
+gate-test: gate-check
+	@$(MAKE) --no-print-directory $(GATE_DIR)/sim/Vtb_isac
+	@[ -z "$(filter $(GATE_TEST),$(TESTS))" ] && { echo "gate-test: $(GATE_TEST) is not a test of the suite"; exit 1; } || true
+	@rm -rf $(GATE_DIR)/results && mkdir -p $(GATE_DIR)/results
+	@echo "gate-test: running $(GATE_TEST), log in $(GATE_DIR)/results/$(GATE_TEST).log"
+	@$(TIME) -v -o $(GATE_DIR)/run.time timeout $(GATE_TIMEOUT) $(GATE_DIR)/sim/Vtb_isac \
+	  +verilator+rand+reset+2 +verilator+seed+$(or $($(GATE_TEST)_SEED),$(SEED)) +outdir=$(GATE_DIR)/results \
+	  $($(GATE_TEST)_ARGS) > $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc
+	@post='$(subst $(BUILD)/results,$(GATE_DIR)/results,$($(GATE_TEST)_POST))'; \
+	  if [ -n "$$post" ] && [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ]; then \
+	  $$post >> $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc; fi
+	@for step in build run; do [ -f $(GATE_DIR)/$$step.time ] && awk -v step=$$step \
+	  '/Elapsed/ {time = $$NF} /Maximum resident/ {mem = $$NF} \
+	  END {printf "gate-test: %s %s, peak %.1f GB\n", step, time, mem / 1048576}' $(GATE_DIR)/$$step.time; done; true
+	@if [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/results/$(GATE_TEST).log \
+	    && ! grep -q -E '%Error|%Fatal|Assertion failed' $(GATE_DIR)/results/$(GATE_TEST).log; then \
+	  echo "PASS gate-test $(GATE_TEST)"; \
+	else echo "FAIL gate-test $(GATE_TEST) (log $(GATE_DIR)/results/$(GATE_TEST).log)"; \
+	  tail -20 $(GATE_DIR)/results/$(GATE_TEST).log; exit 1; fi

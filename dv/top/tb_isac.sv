@@ -280,10 +280,15 @@ module tb_isac #(
       .i_pslverr(apb_pslverr)
   );
 
-  lh_isac #(
+  // The synthesized netlist is the default build and has no parameters
+  lh_isac
+`ifndef LH_GATE
+  #(
       .CFAR_EN      (CFAR_EN),
       .MAP_EXPORT_EN(MAP_EXPORT_EN)
-  ) dut (
+  )
+`endif
+  dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_test_en    (1'b0),
@@ -338,7 +343,9 @@ module tb_isac #(
       .o_irq        (irq)
   );
 
-  // Pairing handshake between the scheduler and the divider, for failure reports
+  // Pairing handshake between the scheduler and the divider, for failure reports.
+  // It reads internal nets, so the netlist build leaves it out.
+`ifndef LH_GATE
   longint trace_from = -1;
   longint trace_to = -1;
   initial begin
@@ -361,6 +368,7 @@ module tb_isac #(
           dut.sym_ready
       );
   end
+`endif
 
   // Expected frame
   class frame_rec;

@@ -1,0 +1,27 @@
+# Gate-level simulation of the synthesized netlist (default build), outside CI
+NETLIST ?= $(SYNTH_DIR)/results/asap7/lh_isac/base/1_2_yosys.v
+GATE_DIR := $(BUILD)/gate
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_RAMS := $(sort $(wildcard dv/models/fakeram*.sv))
+IVERILOG ?= iverilog
+VVP ?= vvp
+TIME ?= /usr/bin/time
+
+# Reset from X under Icarus, with the platform's cell models as they are
+GATE_RESET_CYCLES ?= 16
+GATE_RESET_SRC = $(GATE_CELLS) $(GATE_RAMS) $(NETLIST) dv/gate/tb_gate_reset.sv
+
+# One top-level test under Verilator. The sequential cells come from
+# dv/gate/asap7_seq_models.sv instead of the platform's SEQ file, and the
+# testbench drops what reaches inside lh_isac: the trace of internal nets and
+# the bound properties of lh_ctrl_ctx, lh_ingest and lh_ctdma. The port
+# invariants stay, bound again by dv/gate/lh_isac_gate_bind.sv.
+GATE_TEST ?= top_scene_m128
+GATE_TB_SRC = $(foreach file,$(GATE_CELLS),$(if $(findstring _SEQ_,$(notdir $(file))),,$(file))) dv/gate/asap7_seq_models.sv $(GATE_RAMS) \
+  rtl/lh_pkg.sv $(NETLIST) \
+  $(filter-out -f rtl/lh_isac.f dv/formal/%_props_bind.sv dv/cover/lh_isac_cover.sv,$(tb_isac_SRC)) \
+  dv/gate/lh_isac_gate_bind.sv
+GATE_VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -Irtl -Idv/models -DLH_GATE
+GATE_TIMEOUT ?= 36000
