@@ -238,8 +238,9 @@ print-top-%:
 # gate-test runs GATE_TEST from dv/top/test.mk on the netlist in Verilator.
 # Both print their run time and peak memory.
 include dv/gate/gate.mk
+GATE_POST = $(subst $(BUILD)/results,$(GATE_DIR)/results,$($(GATE_TEST)_POST))
 
-.PHONY: gate gate-reset gate-test gate-check
+.PHONY: gate gate-reset gate-test gate-models gate-check
 
 gate: gate-reset gate-test
 
@@ -264,24 +265,53 @@ gate-reset: gate-check
 	    && ! grep -q -E '^ERROR|TEST FAILED' $(GATE_DIR)/reset.log; then echo "PASS gate-reset"; \
 	else echo "FAIL gate-reset (log $(GATE_DIR)/reset.log)"; exit 1; fi
 
-$(GATE_DIR)/sim/Vtb_isac: $(GATE_DIR)/netlist.path $(NETLIST) $(SIM_DEPS) dv/gate/gate.mk
+# The sequential cell models for Verilator against the platform's in Icarus
+gate-models: gate-check
+	@rm -rf $(GATE_DIR)/models && mkdir -p $(GATE_DIR)/models
+	@$(IVERILOG) -g2012 -o $(GATE_DIR)/models/seq.vvp -s tb_seq_models $(GATE_SEQ_CELLS) \
+	  dv/gate/tb_seq_models.sv > $(GATE_DIR)/models/build.log 2>&1 && \
+	  $(VVP) -n $(GATE_DIR)/models/seq.vvp > $(GATE_DIR)/models/icarus.log 2>&1 && \
+	  $(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style dv/gate/asap7_seq_models.sv dv/gate/tb_seq_models.sv \
+	  --top-module tb_seq_models -Mdir $(GATE_DIR)/models/obj >> $(GATE_DIR)/models/build.log 2>&1 && \
+	  $(GATE_DIR)/models/obj/Vtb_seq_models > $(GATE_DIR)/models/verilator.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/models/build.log; echo "gate-models: the model check did not run"; exit 1; }
+	@grep " d " $(GATE_DIR)/models/icarus.log > $(GATE_DIR)/models/icarus.trace; \
+	  grep " d " $(GATE_DIR)/models/verilator.log > $(GATE_DIR)/models/verilator.trace; \
+	  if [ -s $(GATE_DIR)/models/icarus.trace ] && cmp -s $(GATE_DIR)/models/icarus.trace $(GATE_DIR)/models/verilator.trace; \
+	  then echo "PASS gate-models ($$(wc -l < $(GATE_DIR)/models/icarus.trace) cycles)"; \
+	  else echo "FAIL gate-models: the traces in $(GATE_DIR)/models differ"; exit 1; fi
+
+# Verilator 5.052 takes hours over hundreds of thousands of instances of one
+# module, so it gets the netlist flattened. A celldefine module is read by
+# read_slang only as a top, so the cells are read first as tops of their own.
+$(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
+	@echo "gate-test: flattening $(NETLIST) in Yosys, log in $(GATE_DIR)/flatten.log"
+	@$(TIME) -v -o $(GATE_DIR)/flatten.time $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "\
+	  read_slang --single-unit --ignore-timing --udp-handling blackboxes \
+	    $$(sed -n 's/^module \([A-Za-z0-9_]*\).*/--top \1/p' $(GATE_COMB_CELLS) | tr '\n' ' ') $(GATE_COMB_CELLS); \
+	  read_slang --top lh_isac --blackboxed-module ICGx1_ASAP7_75t_R \
+	    $(foreach ram,$(GATE_RAMS),--blackboxed-module $(basename $(notdir $(ram)))) \
+	    dv/gate/asap7_seq_models.sv $(GATE_RAMS) $(NETLIST); \
+	  hierarchy -check -top lh_isac; flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
+	  write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
+
+$(GATE_DIR)/sim/Vtb_isac: $(GATE_FLAT) $(SIM_DEPS) dv/gate/gate.mk
 	@mkdir -p $(dir $@)
 	@echo "gate-test: building tb_isac on $(NETLIST) in Verilator, log in $(dir $@)build.log"
 	@$(TIME) -v -o $(GATE_DIR)/build.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) $(GATE_TB_SRC) --top-module tb_isac \
 	  -Mdir $(dir $@) -o Vtb_isac > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
 
-gate-test: gate-check
+gate-test: gate-models
+	@[ -n "$(filter $(GATE_TEST),$(TESTS))" ] || { echo "gate-test: $(GATE_TEST) is not a test of the suite"; exit 1; }
 	@$(MAKE) --no-print-directory $(GATE_DIR)/sim/Vtb_isac
-	@[ -z "$(filter $(GATE_TEST),$(TESTS))" ] && { echo "gate-test: $(GATE_TEST) is not a test of the suite"; exit 1; } || true
 	@rm -rf $(GATE_DIR)/results && mkdir -p $(GATE_DIR)/results
 	@echo "gate-test: running $(GATE_TEST), log in $(GATE_DIR)/results/$(GATE_TEST).log"
 	@$(TIME) -v -o $(GATE_DIR)/run.time timeout $(GATE_TIMEOUT) $(GATE_DIR)/sim/Vtb_isac \
 	  +verilator+rand+reset+2 +verilator+seed+$(or $($(GATE_TEST)_SEED),$(SEED)) +outdir=$(GATE_DIR)/results \
 	  $($(GATE_TEST)_ARGS) > $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc
-	@post='$(subst $(BUILD)/results,$(GATE_DIR)/results,$($(GATE_TEST)_POST))'; \
-	  if [ -n "$$post" ] && [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ]; then \
-	  $$post >> $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc; fi
-	@for step in build run; do [ -f $(GATE_DIR)/$$step.time ] && awk -v step=$$step \
+	@if [ -n "$(strip $(GATE_POST))" ] && [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ]; then \
+	  ( $(GATE_POST) ) >> $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc; fi
+	@for step in flatten build run; do [ -f $(GATE_DIR)/$$step.time ] && awk -v step=$$step \
 	  '/Elapsed/ {time = $$NF} /Maximum resident/ {mem = $$NF} \
 	  END {printf "gate-test: %s %s, peak %.1f GB\n", step, time, mem / 1048576}' $(GATE_DIR)/$$step.time; done; true
 	@if [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/results/$(GATE_TEST).log \

@@ -309,3 +309,74 @@ pins of the three clock gates are timed by ``syn/timing.tcl``, which writes
 Each request comes from a flop, so the worst path to an enable pin is the
 test enable from its port.
 
+
+Gate-level simulation
+---------------------
+
+Two make targets run the netlist of ``make synth``
+(``build/synth/results/asap7/lh_isac/base/1_2_yosys.v``, the mapped Verilog
+that Yosys writes) outside CI. ``NETLIST=<file>`` points them at another
+netlist, and they stop with a message if the file or ``FLOW_HOME`` is
+missing. Both print their run time and peak memory.
+
+``make gate-reset`` loads the netlist in Icarus with the platform's cell
+models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files and
+``empty.v``) and our RAM models from ``dv/models/``. The testbench
+(``dv/gate/tb_gate_reset.sv``) leaves every flop and RAM word at X. It holds
+``i_rst_n`` low for 16 clocks (``GATE_RESET_CYCLES``) with every input idle:
+no stream beat or marker, AXI ``AWREADY``, ``WREADY`` and ``ARREADY`` high
+and no response, and no APB access. It then releases reset and checks the
+control outputs in the last four reset cycles and in the 32 cycles after
+release. Each must be 0 or 1, and where the specification gives a value it
+must have it:
+
+=====================  ===========  ===========
+Output                 In reset     After reset
+=====================  ===========  ===========
+``o_rx_tready[3:0]``   0            1
+``o_ref_tready``       0            1
+``o_axi_awvalid``      0            0
+``o_axi_wvalid``       0            0
+``o_axi_arvalid``      0            0
+``o_axi_bready``       0            known
+``o_axi_rready``       0            known
+``o_apb_pready``       0            known
+``o_axi_wlast``        known        known
+``o_apb_pslverr``      known        known
+``o_irq``              known        0
+=====================  ===========  ===========
+
+Ten APB reads then check ``ID``, ``STATUS``, ``IRQ_STATUS``, ``FRAME_CFG``,
+``CP_COUNT``, ``CFAR_CFG``, ``CFAR_ALPHA``, ``SYM_DROPPED`` and the first two
+``CP_TABLE`` entries against their reset values. The test passes only when
+every one of these checks has run without an error.
+
+``make gate-test`` runs one top-level test (``GATE_TEST``, by default
+``top_scene_m128``, with its arguments, seed and NumPy checks from
+``dv/top/test.mk``) on the netlist in Verilator. Verilator 5.052 needs two
+workarounds here:
+
+* It reads the UDP tables of the platform's flop and clock-gate models, but
+  then a flop on the main clock samples the new value of a flop behind the
+  ICG cell. ``dv/gate/asap7_seq_models.sv`` models ``DFFHQx4_ASAP7_75t_R``
+  and ``ICGx1_ASAP7_75t_R`` with nonblocking assignments instead, like the
+  flow's own ``dff.v``. ``make gate-models`` (run first by ``gate-test``)
+  compares a trace of six flops around a clock gate between these models in
+  Verilator and the platform's models in Icarus. It fails with the platform
+  models in Verilator.
+* It spends hours in its inlining pass on hundreds of thousands of instances
+  of one module. Yosys therefore flattens the netlist first, reading the
+  combinational cells from the platform's models with ``read_slang``, the
+  flops from our model, and keeping the clock gates and RAM macros as
+  instances. No optimization runs, only ``opt_clean`` to drop unused wires.
+
+The netlist has no parameters and no internal hierarchy, so the testbench is
+built with ``LH_GATE`` defined. This leaves out the trace of the scheduler
+handshake (``+trace_from``), which is a debugging aid, and the bound
+properties of ``lh_ctrl_ctx``, ``lh_ingest`` and ``lh_ctdma``
+(``dv/formal/*_props_bind.sv``) and the cover points of
+``dv/cover/lh_isac_cover.sv``, which read internal nets. The assertions
+inside the RTL are absent from the netlist as well. Every other check
+stays: the scoreboard against the model, the NumPy checks, the port rules of
+the testbench and the port invariants of ``lh_isac_invariants``, which
+``dv/gate/lh_isac_gate_bind.sv`` binds to the netlist.

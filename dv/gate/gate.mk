@@ -12,14 +12,17 @@ TIME ?= /usr/bin/time
 GATE_RESET_CYCLES ?= 16
 GATE_RESET_SRC = $(GATE_CELLS) $(GATE_RAMS) $(NETLIST) dv/gate/tb_gate_reset.sv
 
-# One top-level test under Verilator. The sequential cells come from
-# dv/gate/asap7_seq_models.sv instead of the platform's SEQ file, and the
-# testbench drops what reaches inside lh_isac: the trace of internal nets and
-# the bound properties of lh_ctrl_ctx, lh_ingest and lh_ctdma. The port
-# invariants stay, bound again by dv/gate/lh_isac_gate_bind.sv.
+# One top-level test under Verilator. Yosys flattens the netlist first, with
+# the combinational cells elaborated from the platform's models, the flops
+# from dv/gate/asap7_seq_models.sv, and the clock gates and RAM macros left as
+# instances. The testbench drops what reaches inside lh_isac: the trace of
+# internal nets and the bound properties of lh_ctrl_ctx, lh_ingest and
+# lh_ctdma. The port invariants stay, bound again by dv/gate/lh_isac_gate_bind.sv.
 GATE_TEST ?= top_scene_m128
-GATE_TB_SRC = $(foreach file,$(GATE_CELLS),$(if $(findstring _SEQ_,$(notdir $(file))),,$(file))) dv/gate/asap7_seq_models.sv $(GATE_RAMS) \
-  rtl/lh_pkg.sv $(NETLIST) \
+GATE_SEQ_CELLS = $(foreach file,$(GATE_CELLS),$(if $(findstring _SEQ_,$(notdir $(file))),$(file)))
+GATE_COMB_CELLS = $(filter-out $(GATE_SEQ_CELLS) %/empty.v,$(GATE_CELLS))
+GATE_FLAT := $(GATE_DIR)/lh_isac_flat.v
+GATE_TB_SRC = dv/gate/asap7_seq_models.sv $(GATE_RAMS) rtl/lh_pkg.sv $(GATE_FLAT) \
   $(filter-out -f rtl/lh_isac.f dv/formal/%_props_bind.sv dv/cover/lh_isac_cover.sv,$(tb_isac_SRC)) \
   dv/gate/lh_isac_gate_bind.sv
 GATE_VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
