@@ -295,11 +295,15 @@ $(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
 	  hierarchy -check -top lh_isac; flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
 	  write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
 
+# Verilator is left to finish before the C++ compile, which would otherwise
+# start while it still holds its 8 GB.
 $(GATE_DIR)/sim/Vtb_isac: $(GATE_FLAT) $(SIM_DEPS) dv/gate/gate.mk
-	@mkdir -p $(dir $@)
+	@rm -rf $(dir $@) && mkdir -p $(dir $@)
 	@echo "gate-test: building tb_isac on $(NETLIST) in Verilator, log in $(dir $@)build.log"
-	@$(TIME) -v -o $(GATE_DIR)/build.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) $(GATE_TB_SRC) --top-module tb_isac \
+	@$(TIME) -v -o $(GATE_DIR)/verilate.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) $(GATE_TB_SRC) --top-module tb_isac \
 	  -Mdir $(dir $@) -o Vtb_isac > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
+	@$(TIME) -v -o $(GATE_DIR)/compile.time $(MAKE) --no-print-directory -C $(dir $@) -f Vtb_isac.mk -j $(JOBS) \
+	  >> $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
 
 gate-test: gate-models
 	@[ -n "$(filter $(GATE_TEST),$(TESTS))" ] || { echo "gate-test: $(GATE_TEST) is not a test of the suite"; exit 1; }
@@ -311,7 +315,7 @@ gate-test: gate-models
 	  $($(GATE_TEST)_ARGS) > $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc
 	@if [ -n "$(strip $(GATE_POST))" ] && [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ]; then \
 	  ( $(GATE_POST) ) >> $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc; fi
-	@for step in flatten build run; do [ -f $(GATE_DIR)/$$step.time ] && awk -v step=$$step \
+	@for step in flatten verilate compile run; do [ -f $(GATE_DIR)/$$step.time ] && awk -v step=$$step \
 	  '/Elapsed/ {time = $$NF} /Maximum resident/ {mem = $$NF} \
 	  END {printf "gate-test: %s %s, peak %.1f GB\n", step, time, mem / 1048576}' $(GATE_DIR)/$$step.time; done; true
 	@if [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/results/$(GATE_TEST).log \

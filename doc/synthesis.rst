@@ -370,6 +370,10 @@ workarounds here:
   flops from our model, and keeping the clock gates and RAM macros as
   instances. No optimization runs, only ``opt_clean`` to drop unused wires.
 
+The testbench is then built in two steps, Verilator and then the C++
+compile with ``JOBS`` jobs, so that Verilator has released its memory before
+the compiler starts.
+
 The netlist has no parameters and no internal hierarchy, so the testbench is
 built with ``LH_GATE`` defined. This leaves out the trace of the scheduler
 handshake (``+trace_from``), which is a debugging aid, and the bound
@@ -380,3 +384,33 @@ inside the RTL are absent from the netlist as well. Every other check
 stays: the scoreboard against the model, the NumPy checks, the port rules of
 the testbench and the port invariants of ``lh_isac_invariants``, which
 ``dv/gate/lh_isac_gate_bind.sv`` binds to the netlist.
+
+Results
+~~~~~~~
+
+The figures below were measured on the netlist of an earlier ``make synth``
+run of the default build, a few RTL commits before this one, with the same
+ports (630,000 cells, 65,414 flops, 395 RAM macros, 3 clock gates). Times
+are wall clock on a shared machine with ``JOBS=2``.
+
+=====================  =============================  =========  ===========  ==========
+Target                 Step                           Time       Peak memory  Result
+=====================  =============================  =========  ===========  ==========
+``make gate-models``   both traces                    24 s       0.3 GB       pass
+``make gate-reset``    Icarus compile                 2 min 10   6.2 GB
+``make gate-reset``    reset and checks (36 cycles    2 min 9    2.3 GB       pass
+                       checked, 10 reads)
+``make gate-test``     Yosys flatten                  5 min 25   6.5 GB       done
+``make gate-test``     Verilator                      17 min     8.0 GB       done
+``make gate-test``     C++ compile                    not        see below    not run
+                                                      finished
+``make gate-test``     ``top_scene_m128``             not run                 not run
+=====================  =============================  =========  ===========  ==========
+
+The reset test also passes with a reset of four cycles
+(``GATE_RESET_CYCLES=4``). In our run the C++ compile was started by
+Verilator itself with four source groups, and the machine ran out of memory
+while two of them compiled beside Verilator. The target now runs the two
+steps apart with 16 groups, but this was not measured before the run above
+had to stop, so ``make gate-test`` has not yet completed on any netlist.
+
