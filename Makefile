@@ -293,7 +293,7 @@ $(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
 	    $(foreach ram,$(GATE_RAMS),--blackboxed-module $(basename $(notdir $(ram)))) \
 	    dv/gate/asap7_seq_models.sv $(GATE_RAMS) $(NETLIST); \
 	  hierarchy -check -top lh_isac; flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
-	  write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
+	  rename lh_isac lh_isac_netlist; write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
 
 # Verilator is left to finish before the C++ compile, which would otherwise
 # start while it still holds its 8 GB.

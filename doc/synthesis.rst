@@ -374,16 +374,18 @@ The testbench is then built in two steps, Verilator and then the C++
 compile with ``JOBS`` jobs, so that Verilator has released its memory before
 the compiler starts.
 
-The netlist has no parameters and no internal hierarchy, so the testbench is
-built with ``LH_GATE`` defined. This leaves out the trace of the scheduler
-handshake (``+trace_from``), which is a debugging aid, and the bound
-properties of ``lh_ctrl_ctx``, ``lh_ingest`` and ``lh_ctdma``
-(``dv/formal/*_props_bind.sv``) and the cover points of
-``dv/cover/lh_isac_cover.sv``, which read internal nets. The assertions
-inside the RTL are absent from the netlist as well. Every other check
-stays: the scoreboard against the model, the NumPy checks, the port rules of
-the testbench and the port invariants of ``lh_isac_invariants``, which
-``dv/gate/lh_isac_gate_bind.sv`` binds to the netlist.
+The flattened netlist is renamed ``lh_isac_netlist``, and
+``dv/gate/lh_isac_gate.sv`` wraps it as ``lh_isac`` with the parameters of
+the RTL, failing at start unless they select the default build. The netlist
+has no internal hierarchy, so the testbench is built with ``LH_GATE``
+defined and without the files that reach inside ``lh_isac``. This leaves
+out the trace of the scheduler handshake (``+trace_from``), which is a
+debugging aid, the cover points of ``dv/cover/lh_isac_cover.sv``, and the
+bound properties of ``lh_ctrl_ctx``, ``lh_ingest`` and ``lh_ctdma``
+(``dv/formal/*_props_bind.sv``). The assertions inside the RTL are absent
+from the netlist as well. Every other check stays: the scoreboard against
+the model, the NumPy checks, the port rules of the testbench and the port
+invariants of ``lh_isac_invariants``, which bind to the wrapper.
 
 Results
 ~~~~~~~

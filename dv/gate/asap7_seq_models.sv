@@ -1,10 +1,9 @@
-// Behavioural models of the ASAP7 sequential cells in our netlist
-//
-// The UDP tables of the platform's SEQ model file are read by the 5.052
-// release of Verilator, but a flop on the main clock then samples the new value
-// of a flop behind the ICG cell. These models update with nonblocking assignments instead, like the
-// DFFHQN models of the flow's own dff.v. They follow the cell functions of the
-// platform models and are compared with them under Icarus by tb_seq_models.sv.
+// Flop and clock-gate cells of the ASAP7 netlist for Verilator
+
+// The platform's UDP tables are accepted by the 5.052 release of Verilator,
+// but a flop on the main clock then samples the new value of a flop behind the
+// ICG cell. We use nonblocking models instead, checked against the platform's
+// under Icarus by gate-models.
 
 module DFFHQx4_ASAP7_75t_R (
     output reg Q,

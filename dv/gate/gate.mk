@@ -15,16 +15,16 @@ GATE_RESET_SRC = $(GATE_CELLS) $(GATE_RAMS) $(NETLIST) dv/gate/tb_gate_reset.sv
 # One top-level test under Verilator. Yosys flattens the netlist first, with
 # the combinational cells elaborated from the platform's models, the flops
 # from dv/gate/asap7_seq_models.sv, and the clock gates and RAM macros left as
-# instances. The testbench drops what reaches inside lh_isac: the trace of
-# internal nets and the bound properties of lh_ctrl_ctx, lh_ingest and
-# lh_ctdma. The port invariants stay, bound again by dv/gate/lh_isac_gate_bind.sv.
+# instances, and renames it lh_isac_netlist for the wrapper in
+# dv/gate/lh_isac_gate.sv. The testbench drops what reaches inside lh_isac:
+# the trace of internal nets, the cover points and the bound properties of
+# lh_ctrl_ctx, lh_ingest and lh_ctdma.
 GATE_TEST ?= top_scene_m128
 GATE_SEQ_CELLS = $(foreach file,$(GATE_CELLS),$(if $(findstring _SEQ_,$(notdir $(file))),$(file)))
 GATE_COMB_CELLS = $(filter-out $(GATE_SEQ_CELLS) %/empty.v,$(GATE_CELLS))
 GATE_FLAT := $(GATE_DIR)/lh_isac_flat.v
-GATE_TB_SRC = dv/gate/asap7_seq_models.sv $(GATE_RAMS) rtl/lh_pkg.sv $(GATE_FLAT) \
-  $(filter-out -f rtl/lh_isac.f dv/formal/%_props_bind.sv dv/cover/lh_isac_cover.sv,$(tb_isac_SRC)) \
-  dv/gate/lh_isac_gate_bind.sv
+GATE_TB_SRC = dv/gate/asap7_seq_models.sv $(GATE_RAMS) rtl/lh_pkg.sv $(GATE_FLAT) dv/gate/lh_isac_gate.sv \
+  $(filter-out -f rtl/lh_isac.f dv/formal/%_props_bind.sv dv/cover/lh_isac_cover.sv,$(tb_isac_SRC))
 # The C++ is compiled in 16 groups because each of the four default groups
 # grew past 3.5 GB in the compiler.
 GATE_VERILATOR_FLAGS := --main --exe --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \

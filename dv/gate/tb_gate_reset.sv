@@ -1,9 +1,4 @@
-// Reset of the synthesized netlist from an all-X state
-//
-// Every flop and RAM word starts at X, the clock runs with i_rst_n low and
-// every input idle, and the control outputs must be known and at their reset
-// values in the last reset cycles and after release. A few register reads
-// then show the reset reached the register file. Plain Verilog for Icarus.
+// Reset of the synthesized netlist from an all-X state, for Icarus
 `timescale 1ns / 1ps
 
 module tb_gate_reset;
@@ -140,8 +135,9 @@ module tb_gate_reset;
     begin
       $display("  o_rx_tready=%b o_ref_tready=%b o_axi_awvalid=%b o_axi_wvalid=%b o_axi_wlast=%b",
                rx_tready, ref_tready, axi_awvalid, axi_wvalid, axi_wlast);
-      $display("  o_axi_bready=%b o_axi_arvalid=%b o_axi_rready=%b o_apb_pready=%b o_apb_pslverr=%b o_irq=%b",
-               axi_bready, axi_arvalid, axi_rready, apb_pready, apb_pslverr, irq);
+      $display(
+          "  o_axi_bready=%b o_axi_arvalid=%b o_axi_rready=%b o_apb_pready=%b o_apb_pslverr=%b o_irq=%b",
+          axi_bready, axi_arvalid, axi_rready, apb_pready, apb_pslverr, irq);
     end
   endtask
 
@@ -242,8 +238,8 @@ module tb_gate_reset;
     apb_read(12'h100, 32'h0000_0088);  // CP_TABLE0: 136
     apb_read(12'h104, 32'h0000_0048);  // CP_TABLE1: 72
 
-    $display("%0d output checks of %0d control bits, %0d register reads, %0d errors", output_checks,
-             CONTROL_BITS, read_checks, errors);
+    $display("%0d output checks of %0d control bits, %0d register reads, %0d errors",
+             output_checks, CONTROL_BITS, read_checks, errors);
     if (errors == 0 && output_checks == OUTPUT_CHECKS && read_checks == NUM_READS)
       $display("TEST PASSED");
     else $display("TEST FAILED");

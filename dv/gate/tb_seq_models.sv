@@ -1,9 +1,4 @@
-// Trace of a few flops around a clock gate, compared between cell models
-//
-// gate-test builds this once with the platform's SEQ models in Icarus and once
-// with asap7_seq_models.sv in Verilator, and the two traces must match. Flops
-// on the main clock and behind the gate feed each other, so a model that lets
-// a flop see a value from the same edge shows up at once.
+// Flops around a clock gate, traced to compare two sets of cell models
 `timescale 1ns / 1ps
 
 module tb_seq_models;

@@ -479,8 +479,6 @@ module lh_isac_invariants
 
 endmodule
 
-// The netlist build binds its own copy, because the netlist has no parameters
-`ifndef LH_GATE
 bind lh_isac lh_isac_invariants #(
     .CFAR_EN      (CFAR_EN),
     .MAP_EXPORT_EN(MAP_EXPORT_EN)
@@ -508,4 +506,3 @@ bind lh_isac lh_isac_invariants #(
     .i_pready (o_apb_pready),
     .i_pslverr(o_apb_pslverr)
 );
-`endif

@@ -280,15 +280,10 @@ module tb_isac #(
       .i_pslverr(apb_pslverr)
   );
 
-  // The synthesized netlist is the default build and has no parameters
-  lh_isac
-`ifndef LH_GATE
-  #(
+  lh_isac #(
       .CFAR_EN      (CFAR_EN),
       .MAP_EXPORT_EN(MAP_EXPORT_EN)
-  )
-`endif
-  dut (
+  ) dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_test_en    (1'b0),
