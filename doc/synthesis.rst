@@ -395,24 +395,21 @@ run of the default build, a few RTL commits before this one, with the same
 ports (630,000 cells, 65,414 flops, 395 RAM macros, 3 clock gates). Times
 are wall clock on a shared machine with ``JOBS=2``.
 
-=====================  =============================  =========  ===========  ==========
-Target                 Step                           Time       Peak memory  Result
-=====================  =============================  =========  ===========  ==========
-``make gate-models``   both traces                    24 s       0.3 GB       pass
-``make gate-reset``    Icarus compile                 2 min 10   6.2 GB
-``make gate-reset``    reset and checks (36 cycles    2 min 9    2.3 GB       pass
-                       checked, 10 reads)
-``make gate-test``     Yosys flatten                  5 min 25   6.5 GB       done
-``make gate-test``     Verilator                      17 min     8.0 GB       done
-``make gate-test``     C++ compile                    not        see below    not run
-                                                      finished
-``make gate-test``     ``top_scene_m128``             not run                 not run
-=====================  =============================  =========  ===========  ==========
+=====================  ==========================  ==========  ===========  ========
+Target                 Step                        Time        Peak memory  Result
+=====================  ==========================  ==========  ===========  ========
+``make gate-models``   both traces, 400 cycles     24 s        0.3 GB       pass
+``make gate-reset``    Icarus compile              2 min 10 s  6.2 GB
+``make gate-reset``    reset, 36 checked cycles    2 min 9 s   2.3 GB       pass
+                       and 10 register reads
+``make gate-test``     Yosys flatten               4 to 6 min  6.5 GB
+``make gate-test``     Verilator                   16 min      8.5 GB
+``make gate-test``     C++ compile, two jobs       stopped     1.1 GB each
+                                                   after 7 min
+``make gate-test``     ``top_scene_m128``          not run
+=====================  ==========================  ==========  ===========  ========
 
 The reset test also passes with a reset of four cycles
-(``GATE_RESET_CYCLES=4``). In our run the C++ compile was started by
-Verilator itself with four source groups, and the machine ran out of memory
-while two of them compiled beside Verilator. The target now runs the two
-steps apart with 16 groups, but this was not measured before the run above
-had to stop, so ``make gate-test`` has not yet completed on any netlist.
-
+(``GATE_RESET_CYCLES=4``). The C++ compile was stopped with 21 of its 34
+objects built, so ``make gate-test`` has not yet run a test on any netlist,
+and its run time and result are open.
