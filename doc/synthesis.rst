@@ -405,11 +405,11 @@ Target                 Step                        Time        Peak memory  Resu
 ``make gate-test``     Yosys flatten               4 to 6 min  6.5 GB
 ``make gate-test``     Verilator                   16 min      8.5 GB
 ``make gate-test``     C++ compile, two jobs       stopped     1.1 GB each
-                                                   after 7 min
+                                                   after 8 min
 ``make gate-test``     ``top_scene_m128``          not run
 =====================  ==========================  ==========  ===========  ========
 
 The reset test also passes with a reset of four cycles
-(``GATE_RESET_CYCLES=4``). The C++ compile was stopped with 21 of its 34
-objects built, so ``make gate-test`` has not yet run a test on any netlist,
-and its run time and result are open.
+(``GATE_RESET_CYCLES=4``). The C++ compile was stopped with all 16 slow
+groups and one of the 16 fast groups built, so ``make gate-test`` has not
+yet run a test on any netlist, and its run time and result are open.
