@@ -261,3 +261,95 @@ pnr:
 	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed on$$failed"; exit 1; fi
+
+# Gate-level simulation of the synthesized netlist, outside CI. NETLIST
+# defaults to the output of make synth. gate-reset starts every flop at X in
+# Icarus and checks the control outputs through reset and after it, and
+# gate-test runs GATE_TEST from dv/top/test.mk on the netlist in Verilator.
+# Both print their run time and peak memory.
+include dv/gate/gate.mk
+GATE_POST = $(subst $(BUILD)/results,$(GATE_DIR)/results,$($(GATE_TEST)_POST))
+
+.PHONY: gate gate-reset gate-test gate-models gate-check
+
+gate: gate-reset gate-test
+
+gate-check:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(GATE_CELL_DIR)" ]; then \
+	  echo "gate: FLOW_HOME must point to the flow folder with the asap7 cell models"; exit 1; fi
+	@[ -f "$(NETLIST)" ] || { echo "gate: no netlist at $(NETLIST), run make synth or set NETLIST"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@echo "$(abspath $(NETLIST))" | cmp -s - $(GATE_DIR)/netlist.path || echo "$(abspath $(NETLIST))" > $(GATE_DIR)/netlist.path
+
+gate-reset: gate-check
+	@echo "gate-reset: compiling $(NETLIST) in Icarus"
+	@$(TIME) -v -o $(GATE_DIR)/reset_compile.time $(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset \
+	  $(GATE_RESET_SRC) > $(GATE_DIR)/reset_compile.log 2>&1 || \
+	  { grep -v "sorry: ifnone" $(GATE_DIR)/reset_compile.log | tail -20; echo "gate-reset: compile failed"; exit 1; }
+	@$(TIME) -v -o $(GATE_DIR)/reset_run.time $(VVP) -n $(GATE_DIR)/reset.vvp +reset_cycles=$(GATE_RESET_CYCLES) > $(GATE_DIR)/reset.log 2>&1; \
+	  echo $$? > $(GATE_DIR)/reset.rc
+	@for step in compile run; do awk -v step=$$step '/Elapsed/ {time = $$NF} /Maximum resident/ {mem = $$NF} \
+	  END {printf "gate-reset: %s %s, peak %.1f GB\n", step, time, mem / 1048576}' $(GATE_DIR)/reset_$$step.time; done
+	@grep -v "^VCD\|sorry" $(GATE_DIR)/reset.log | tail -16
+	@if [ "$$(cat $(GATE_DIR)/reset.rc)" = 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/reset.log \
+	    && ! grep -q -E '^ERROR|TEST FAILED' $(GATE_DIR)/reset.log; then echo "PASS gate-reset"; \
+	else echo "FAIL gate-reset (log $(GATE_DIR)/reset.log)"; exit 1; fi
+
+# The sequential cell models for Verilator against the platform's in Icarus
+gate-models: gate-check
+	@rm -rf $(GATE_DIR)/models && mkdir -p $(GATE_DIR)/models
+	@$(IVERILOG) -g2012 -o $(GATE_DIR)/models/seq.vvp -s tb_seq_models $(GATE_SEQ_CELLS) \
+	  dv/gate/tb_seq_models.sv > $(GATE_DIR)/models/build.log 2>&1 && \
+	  $(VVP) -n $(GATE_DIR)/models/seq.vvp > $(GATE_DIR)/models/icarus.log 2>&1 && \
+	  $(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style dv/gate/asap7_seq_models.sv dv/gate/tb_seq_models.sv \
+	  --top-module tb_seq_models -Mdir $(GATE_DIR)/models/obj >> $(GATE_DIR)/models/build.log 2>&1 && \
+	  $(GATE_DIR)/models/obj/Vtb_seq_models > $(GATE_DIR)/models/verilator.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/models/build.log; echo "gate-models: the model check did not run"; exit 1; }
+	@grep " d " $(GATE_DIR)/models/icarus.log > $(GATE_DIR)/models/icarus.trace; \
+	  grep " d " $(GATE_DIR)/models/verilator.log > $(GATE_DIR)/models/verilator.trace; \
+	  if [ -s $(GATE_DIR)/models/icarus.trace ] && cmp -s $(GATE_DIR)/models/icarus.trace $(GATE_DIR)/models/verilator.trace; \
+	  then echo "PASS gate-models ($$(wc -l < $(GATE_DIR)/models/icarus.trace) cycles)"; \
+	  else echo "FAIL gate-models: the traces in $(GATE_DIR)/models differ"; exit 1; fi
+
+# Verilator 5.052 takes hours over hundreds of thousands of instances of one
+# module, so it gets the netlist flattened. A celldefine module is read by
+# read_slang only as a top, so the cells are read first as tops of their own.
+$(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
+	@echo "gate-test: flattening $(NETLIST) in Yosys, log in $(GATE_DIR)/flatten.log"
+	@$(TIME) -v -o $(GATE_DIR)/flatten.time $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "\
+	  read_slang --single-unit --ignore-timing --udp-handling blackboxes \
+	    $$(sed -n 's/^module \([A-Za-z0-9_]*\).*/--top \1/p' $(GATE_COMB_CELLS) | tr '\n' ' ') $(GATE_COMB_CELLS); \
+	  read_slang --top lh_isac --blackboxed-module ICGx1_ASAP7_75t_R \
+	    $(foreach ram,$(GATE_RAMS),--blackboxed-module $(basename $(notdir $(ram)))) \
+	    dv/gate/asap7_seq_models.sv $(GATE_RAMS) $(NETLIST); \
+	  hierarchy -check -top lh_isac; flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
+	  rename lh_isac lh_isac_netlist; write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
+
+# Verilator is left to finish before the C++ compile, which would otherwise
+# start while it still holds its 8 GB.
+$(GATE_DIR)/sim/Vtb_isac: $(GATE_FLAT) $(SIM_DEPS) dv/gate/gate.mk
+	@rm -rf $(dir $@) && mkdir -p $(dir $@)
+	@echo "gate-test: building tb_isac on $(NETLIST) in Verilator, log in $(dir $@)build.log"
+	@$(TIME) -v -o $(GATE_DIR)/verilate.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) $(GATE_TB_SRC) --top-module tb_isac \
+	  -Mdir $(dir $@) -o Vtb_isac > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
+	@$(TIME) -v -o $(GATE_DIR)/compile.time $(MAKE) --no-print-directory -C $(dir $@) -f Vtb_isac.mk -j $(JOBS) \
+	  >> $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
+
+gate-test: gate-models
+	@[ -n "$(filter $(GATE_TEST),$(TESTS))" ] || { echo "gate-test: $(GATE_TEST) is not a test of the suite"; exit 1; }
+	@$(MAKE) --no-print-directory $(GATE_DIR)/sim/Vtb_isac
+	@rm -rf $(GATE_DIR)/results && mkdir -p $(GATE_DIR)/results
+	@echo "gate-test: running $(GATE_TEST), log in $(GATE_DIR)/results/$(GATE_TEST).log"
+	@$(TIME) -v -o $(GATE_DIR)/run.time timeout $(GATE_TIMEOUT) $(GATE_DIR)/sim/Vtb_isac \
+	  +verilator+rand+reset+2 +verilator+seed+$(or $($(GATE_TEST)_SEED),$(SEED)) +outdir=$(GATE_DIR)/results \
+	  $($(GATE_TEST)_ARGS) > $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc
+	@if [ -n "$(strip $(GATE_POST))" ] && [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ]; then \
+	  ( $(GATE_POST) ) >> $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc; fi
+	@for step in flatten verilate compile run; do [ -f $(GATE_DIR)/$$step.time ] && awk -v step=$$step \
+	  '/Elapsed/ {time = $$NF} /Maximum resident/ {mem = $$NF} \
+	  END {printf "gate-test: %s %s, peak %.1f GB\n", step, time, mem / 1048576}' $(GATE_DIR)/$$step.time; done; true
+	@if [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/results/$(GATE_TEST).log \
+	    && ! grep -q -E '%Error|%Fatal|Assertion failed' $(GATE_DIR)/results/$(GATE_TEST).log; then \
+	  echo "PASS gate-test $(GATE_TEST)"; \
+	else echo "FAIL gate-test $(GATE_TEST) (log $(GATE_DIR)/results/$(GATE_TEST).log)"; \
+	  tail -20 $(GATE_DIR)/results/$(GATE_TEST).log; exit 1; fi

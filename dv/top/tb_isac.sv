@@ -338,7 +338,9 @@ module tb_isac #(
       .o_irq        (irq)
   );
 
-  // Pairing handshake between the scheduler and the divider, for failure reports
+  // Pairing handshake between the scheduler and the divider, for failure reports.
+  // It reads internal nets, so the netlist build leaves it out.
+`ifndef LH_GATE
   longint trace_from = -1;
   longint trace_to = -1;
   initial begin
@@ -361,6 +363,7 @@ module tb_isac #(
           dut.sym_ready
       );
   end
+`endif
 
   // Expected frame
   class frame_rec;
