@@ -108,8 +108,12 @@ beat every 5 clocks on average.
 
 The digital front end cannot be held, so the block accepts every beat while it
 is out of reset. ``o_rx_tready`` of a channel drops only when that channel has
-run ahead of the slowest channel by more than the skew FIFO holds (8 beats).
-Beats that arrive outside a frame are accepted and dropped. The four channels
+run ahead of the slowest channel by more than the skew FIFO holds (8 beats),
+or when beats come faster than the block takes them. The block takes one beat
+of every channel each two clocks, 2.5 times the full rate, so a front end that
+delivers a backlog at one beat a clock sees ``o_rx_tready`` low on every
+channel about half the time until the skew FIFOs drain. Beats that arrive
+outside a frame are accepted and dropped. The four channels
 are joined beat by beat: beat ``n`` of every channel belongs to the same
 sampling instant.
 
@@ -204,12 +208,13 @@ Bits     Field  Meaning
 A subcarrier with code 0, or with both levels 0, has zero power and is masked.
 Otherwise both levels must be odd integers from -31 to 31, which covers QPSK
 up to 1024-QAM. Any other level is a reference error: that subcarrier is
-masked, and the symbol counts once in ``REF_ERRORS``. A packet is every beat
-up to and including the next ``TLAST``, and each packet is one reference
-symbol. A packet of any length other than 512 beats (``TLAST`` early, or
-missing on the 512th beat, in which case the packet runs on to the next
-``TLAST``) is a reference error: it is discarded and counted once in
-``REF_ERRORS``, and the received symbol it belonged to is dropped. A
+masked, and the symbol counts once in ``REF_ERRORS``. A packet ends with
+``TLAST`` or with its 512th beat, whichever comes first, and each packet is
+one reference symbol. A packet that ends early on ``TLAST``, or whose 512th
+beat has no ``TLAST``, is a reference error: it is discarded and counted once
+in ``REF_ERRORS``, and the received symbol it belonged to is dropped. The
+beat after a 512th beat without ``TLAST`` starts the next packet, so one
+missing ``TLAST`` costs one symbol and the symbols after it stay paired. A
 ``TUSER`` in the middle of a packet cuts that packet short (a reference error)
 and starts the new frame with its beat.
 
@@ -561,8 +566,10 @@ are set in the final header, and no row is written, because the corner-turn
 region may still hold an older frame's samples. A failed read beat is used as
 zero and a failed map write is not retried. In both cases the frame runs to
 the end and ``AXI_ERROR`` is set in its header. The next frame starts clean.
-A failed entry write is not retried either, and the list runs to its final
-header, which has ``AXI_ERROR`` set. Each header carries the frame's flags as
+A failed entry write or opening header write is not retried either, the
+entries after it are still written, and the list runs to its final header,
+which has ``AXI_ERROR`` set. The same holds for the rows of a map whose
+opening header failed. Each header carries the frame's flags as
 they stand when it is written, so the map header of a frame does not show an
 error of a list write that came after it, and the other way round.
 

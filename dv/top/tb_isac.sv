@@ -338,7 +338,9 @@ module tb_isac #(
       .o_irq        (irq)
   );
 
-  // Pairing handshake between the scheduler and the divider, for failure reports
+  // Pairing handshake between the scheduler and the divider, for failure reports.
+  // It reads internal nets, so the netlist build leaves it out.
+`ifndef LH_GATE
   longint trace_from = -1;
   longint trace_to = -1;
   initial begin
@@ -361,6 +363,7 @@ module tb_isac #(
           dut.sym_ready
       );
   end
+`endif
 
   // Expected frame
   class frame_rec;
@@ -2339,6 +2342,7 @@ module tb_isac #(
   `include "dv/top/tests_gaps.svh"
   `include "dv/top/tests_reenable.svh"
   `include "tests_cfar.svh"
+  `include "tests_errors.svh"
 
   // Watchdog and test selection
   initial begin
@@ -2377,6 +2381,9 @@ module tb_isac #(
       "top_abort_start": test_abort_start();
       "top_abort_bank": test_abort_bank();
       "top_abort_tokens": test_abort_tokens();
+      "top_axi_error_tiles": test_axi_error_tiles();
+      "top_axi_error_exports": test_axi_error_exports();
+      "top_skip_after_drops": test_skip_after_drops();
       "top_reenable_pending": test_reenable_pending();
       default: begin
         bit found;
