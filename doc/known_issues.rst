@@ -7,31 +7,31 @@ weakness found by review, with its reason.
 Not yet run or not met
 ----------------------
 
-* ``make pnr`` does not exist, so layout, hold timing at the fast corner and
-  the gate-level runs (the synthesized netlist in one top-level test, and
-  reset from X in Icarus) have not been done. ``make synth`` runs by hand and
-  not in CI because it takes about an hour (see synthesis.rst).
-* ``make coverage`` fails its target and is not part of ``make ci``. The test
-  builds are instrumented, so ``make coverage`` (or ``make coverage-report``
-  after ``make test``) gives the figures. The last full run is in the table
-  below. Seven cover points are never hit because no top-level test answers
-  with an error on any client other than a SLVERR on a tile write:
-  ``c_tile_write_decerr``, ``c_tile_read_slverr``, ``c_tile_read_decerr``,
-  ``c_map_write_slverr``, ``c_map_write_decerr``, ``c_list_write_slverr`` and
-  ``c_list_write_decerr``. The unit tests of the corner turn, the map export
-  and the detector do cover those responses.
-* CI takes longer than its aim of half an hour on a loaded machine. The
-  figure of the last run is in the README.
-
-Tests and proofs listed in dv/known_fails.txt
----------------------------------------------
-
-* ``top_abort_start`` failed in the last full run because the latency
-  cross-check of the top-level scoreboard also ran on the frames that the
-  abort tests plan by hand, which have no watch of their last sample at the
-  ports. The check now runs only on watched frames, but the mended test had
-  not completed a run when this was written, so it stays listed until it
-  has.
+* ``make pnr`` lays out the block unit by unit, and only the units within
+  40,000 cells after synthesis. ``lh_axi_mst`` and ``lh_mapx`` pass every
+  check (doc/layout.rst). ``lh_ctrl`` (18,495 cells) and ``lh_ingest``
+  (24,115) are within the limit but have not completed a layout. The other
+  five units are larger (``lh_ctdma`` 56,428 cells, ``lh_refdiv`` 89,052,
+  ``lh_cfar`` 112,111, ``lh_doppler`` 144,051, ``lh_xform`` 194,684, of which
+  ``lh_fft_core`` alone is 193,004) and have no size parameters of their own,
+  so they are not laid out. At about 30,000 cells an hour and 18 GB for
+  60,000 cells, the shared engine alone is beyond the 24 GB machines. The
+  clock gates, which sit in three of those units, are therefore not checked
+  in layout.
+* The final report of the flow gives the worst hold path over both corners
+  together, so the hold figure is an exact fast-corner figure only where that
+  path is at the fast corner.
+* ``make gate-test`` has not completed a run of ``top_scene_m128`` on a
+  netlist (see synthesis.rst, Gate-level simulation).
+* CI takes longer than its aim of half an hour. The figure of the last run is
+  in the README.
+* Map row writes that get an error response are not tested at the top level,
+  because the top-level scoreboard requires every row word to be written. The
+  map export's own tests answer row writes with errors, and the top-level
+  test ``top_axi_error_exports`` answers the map headers with both errors.
+* ``top_skip_after_drops`` produces one trailing drop before the skipped
+  frame, fewer than the case of DR20 needs to fill the reference store, so the
+  DR20 fix is shown by the divider's unit tests rather than at the top level.
 
 Open points
 -----------
@@ -74,3 +74,8 @@ Open points
   (``lh_doppler_float``), which now serves two units under a unit's name.
 * The top-level testbench and the gap tests each keep a watch of the marker
   beat on the receive ports, written twice.
+* After ``ENABLE`` is cleared during the last frame, the divider counts as
+  idle for about six cycles after the frame end while the last symbol is
+  still in the framer's event pipeline. A reference packet that arrives in
+  those cycles is discarded and that symbol is dropped and counted. This was
+  found by reading and has no test.
