@@ -283,27 +283,32 @@ The run below is ``make synth`` on the default build, with the detector, the
 engine delay lines in RAM and the macro shapes chosen as above. The detector
 adds its fourteen 512 x 32 row RAMs (28 macros of 256x32) and about 14,000
 flops, most of them in its 25-cell window, the row taps, the rank network
-and the threshold pipelines.
+and the threshold pipelines. The column "before" is the first run of the
+default build. The column "now" is the run on the RTL in which the RAM users
+keep their read data in flops of their own (649 flops, see
+microarchitecture.rst, RAMs) and the reference store frees the slots of
+dropped symbols (DR20). The deferred ``ENABLE`` of control (DR25) came after
+this run.
 
-===================================  ==============
-Quantity                             Default build
-===================================  ==============
-cells                                633,631
-flip-flops                           65,414
-RAM macros                           395
-clock gates (ICG)                    3
-total area (cells and macros)        158,226 um²
-macro area                           75,549 um²
-endpoints timed                      79,744
-worst setup slack (WC)               +1,042.5 ps
-total negative slack (WC)            0
-worst slack at an ICG enable pin     +2,473.3 ps (all three gates)
-===================================  ==============
+===================================  ==============  ==============
+Quantity                             Before          Now
+===================================  ==============  ==============
+cells                                633,631         638,361
+flip-flops                           65,414          66,114
+RAM macros                           395             395
+clock gates (ICG)                    3               3
+total area (cells and macros)        158,226 um²     158,806 um²
+macro area                           75,549 um²      75,549 um²
+endpoints timed                      79,744          80,444
+worst setup slack (WC)               +1,042.5 ps     +1,028.8 ps
+total negative slack (WC)            0               0
+worst slack at an ICG enable pin     +2,473.3 ps     +2,473.2 ps
+===================================  ==============  ==============
 
-The worst endpoint is in the detector (``g_cfar``), a register of the
-Doppler window fed from the frame's settings, at +1,042.5 ps, and the next
-are in the Doppler engine (+1,086.5 ps) and the shared engine (+1,160.2 ps)
-(``timing/slack_by_unit.txt``). The enable
+In the latest run the worst endpoint is in the detector (``g_cfar``), from a
+register of the frame's settings into the rank network, at +1,028.8 ps, and
+the next are in the divider (+1,056.6 ps) and the Doppler engine
+(+1,109.7 ps) (``timing/slack_by_unit.txt``). The enable
 pins of the three clock gates are timed by ``syn/timing.tcl``, which writes
 ``timing/icg_enable.txt`` and fails on a negative slack or a missing gate.
 Each request comes from a flop, so the worst path to an enable pin is the
