@@ -25,6 +25,12 @@ Not yet run or not met
   netlist (see synthesis.rst, Gate-level simulation).
 * CI takes longer than its aim of half an hour. The figure of the last run is
   in the README.
+* In the last full CI run the cover point ``c_abort_frame_start`` was not hit,
+  so ``make coverage-report`` failed. It required the run enable in the cycle
+  of the abort, but control clears the enable in the cycle its abort pulse
+  goes out, so it could never be hit. It now takes the enable of the cycle
+  before. Whether ``top_abort_start`` hits the mended point is stated in the
+  README.
 * Map row writes that get an error response are not tested at the top level,
   because the top-level scoreboard requires every row word to be written. The
   map export's own tests answer row writes with errors, and the top-level

@@ -148,14 +148,19 @@ module lh_isac_cover
   // Abort by framer state
   // A frame would start in a cycle where the framer takes a sample of the run
   // with no frame open, which is the framer's own rule with the abort left out.
+  // Control clears the enable in the cycle its abort pulse goes out, so the
+  // enable the frame would have started with is the one of the cycle before.
   logic start_sample;
   logic frame_would_start;
+  logic enable_before;
+
+  always_ff @(posedge i_clk) enable_before <= i_rst_n && enable;
   logic token_symbol;
   logic token_offered;
 
   assign start_sample = (framer_armed && sample_marked && run_offset_zero) ||
       (framer_offset && offset_left_zero) || framer_run;
-  assign frame_would_start = sample_valid && start_sample && !frame_open && enable;
+  assign frame_would_start = sample_valid && start_sample && !frame_open && enable_before;
   assign token_symbol = frame_open && frame_has_ctx && sym_active && !sym_has_bank;
   assign token_offered = sym_valid && sym_token && !sym_abort;
 

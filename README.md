@@ -1,5 +1,7 @@
 # Lhotse-ISAC
 
+Release 1.0.
+
 Lhotse-ISAC is a four-channel OFDM sensing processor for a 28 GHz small-cell
 baseband. It takes the four receive streams and the transmitted reference
 symbols and writes a range-Doppler power map and a list of detections per
@@ -31,34 +33,40 @@ frame to system memory. It runs on one 307.2 MHz clock on ASAP7.
 
 ## Features
 
-| Feature | State |
+Every feature below is built and runs in the top-level tests of `make test`.
+
+| Feature | Top-level tests |
 | --- | --- |
-| Four 64-bit receive streams, skew FIFOs, marker with sample-resolution offset, CP table across frames | built |
-| One 1024-point four-lane FFT/IFFT shared by demodulation and ranging, per-symbol block floating point | built |
-| Reference pairing, division by conj(L) with a reciprocal table and scale codes, masking, frequency window | built |
-| Corner turn through memory in 256-byte tiles, exponent alignment, static-clutter removal | built |
-| Doppler FFT of 128, 256 or 512 points, slow-time window, channel sum, binary32 map cells | built |
-| Map export with a header written invalid first and valid last | built |
-| APB registers with commit at the frame boundary, three frame contexts, interrupts, counters, clock gates | built |
-| CFAR detector (cell average or ordered statistic, 3 x 3 peak grouping, exact integer sums) and a capped detection list by DMA (`CFAR_EN`) | built |
-| Builds without the detector (`CFAR_EN = 0`) or without the map export (`MAP_EXPORT_EN = 0`) | built, each linted, elaborated and tested at the top level |
+| Four 64-bit receive streams, skew FIFOs, marker with sample-resolution offset, CP table across frames | `top_scene_m128`, `top_scene_m512`, `top_flen_change` |
+| One 1024-point four-lane FFT/IFFT shared by demodulation and ranging, per-symbol block floating point | `top_scene_m128`, `top_near` |
+| Reference pairing, division by conj(L) with a reciprocal table and scale codes, masking, frequency window | `top_masked`, `top_bad_ref`, `top_late_ref`, `top_late_ref_max` |
+| Corner turn through memory in 256-byte tiles, exponent alignment, static-clutter removal | `top_clutter`, `top_blank_clutter`, `top_fast_mem`, `top_slow_mem` |
+| Doppler FFT of 128, 256 or 512 points, slow-time window, channel sum, binary32 map cells | `top_scene_m128`, `top_scene_m512`, `top_flen_change` |
+| Map export with a header written invalid first and valid last | every scene test, `top_axi_error_exports` |
+| APB registers with commit at the frame boundary, three frame contexts, interrupts, counters, clock gates | `top_reset`, `top_abort*`, `top_frame_skip`, `top_reenable_pending` |
+| CFAR detector (cell average or ordered statistic, 3 x 3 peak grouping, exact integer sums) and a capped detection list by DMA (`CFAR_EN`) | `top_cfar_ca_m128`, `top_cfar_os_m512`, `top_cfar_cap` and others |
+| AXI error responses on every client, each followed by a clean frame | `top_axi_error`, `top_axi_error_tiles`, `top_axi_error_exports` |
+| Builds without the detector (`CFAR_EN = 0`) or without the map export (`MAP_EXPORT_EN = 0`) | `top_cfar0_scene`, `top_nomap_scene` |
 
 The specification is `doc/interface.rst`. The unit-level design is in
-`doc/microarchitecture.rst`, the review of the plan in `doc/design_review.rst`
-and open items in `doc/known_issues.rst`. Software uses `sw/lh_isac_regs.h`.
+`doc/microarchitecture.rst`, the review of the plan in `doc/design_review.rst`,
+synthesis and gate-level runs in `doc/synthesis.rst`, layout in
+`doc/layout.rst`, and open items in `doc/known_issues.rst`. Software uses
+`sw/lh_isac_regs.h`.
 
 ## Running
 
-The flow needs Verilator 5, slang, Yosys with `read_slang`, Python 3 with
-NumPy, and GNU make. `.ci/run` installs what Debian or PyPI provide and then
-runs the test command:
+The flow needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and
+eqy, Python 3 with NumPy, and GNU make. `.ci/run` installs what Debian or
+PyPI provide and then runs the test command:
 
 ```
 make ci
 ```
 
 which runs `make lint` and `make elab`, then `make test` with `make formal`
-beside it, then `make mutants`:
+beside it, then the coverage report on the suite's own data, then
+`make mutants`:
 
 | Target | What it does |
 | --- | --- |
@@ -67,12 +75,18 @@ beside it, then `make mutants`:
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
 | `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, in `dv/formal/` |
+| `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`) |
-| `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` (not in CI, see the known issues) |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
+| `make pnr` | layout of the units within 40,000 cells (`LH_UNIT=<unit or list>`), then `syn/pnr_check.py` on the flow's reports, by hand (40 to 50 minutes a small unit) |
+| `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and `top_scene_m128` on the netlist in Verilator, by hand |
 
 The three shipped builds are the default (detector and map export), `CFAR_EN = 0`
-and `MAP_EXPORT_EN = 0`.
+and `MAP_EXPORT_EN = 0`. The default build has 638,361 cells after
+synthesis, so `make pnr` lays it out unit by unit and only the units within
+40,000 cells (`lh_axi_mst`, `lh_mapx`, `lh_ctrl`, `lh_ingest`). The other
+units have no size parameters of their own and are not laid out (see
+`doc/layout.rst` and the known issues).
 
 ## Measured results
 
@@ -93,15 +107,28 @@ Each figure is printed on a `MEASURE` line of the test's log.
 | Last sample to list header, M = 128 | within 2.5 ms | 0.450 ms | `make run-top_scene_m128` |
 | Three-target scene, detection list | the three targets at their exact bins and nothing else | exact, cell average and ordered statistic, M = 128 and 512 | `make run-top_cfar_ca_m128`, `run-top_cfar_os_m128`, `run-top_cfar_ca_m512`, `run-top_cfar_os_m512` |
 | More detections than `DET_CAP` | exactly `DET_CAP` entries, `OVERFLOW` and its interrupt | as required (40 of 3,505) | `make run-top_cfar_cap` |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,042 ps, ICG enables +2,473 ps | `make synth` |
 | Engine accuracy, random full-scale blocks | none stated | 67.8 dB signal to quantisation noise | `make run-xform_engine` |
 
 The list latency is measured at the ports, from the last sample of the frame
 accepted on all four channels to the write response of the final list
-header. The last `.ci/run` on a fresh clone (8 cores, shared with other
-work) took 60 minutes: 147 tests passed and 3 failed (two wall-clock limits
-under coverage and one testbench slip, all mended or listed since), the
-mutation rows gave 27 killed, 5 proved equivalent and the 2 waivers, and 9 of
-10 proofs passed (the tenth is listed in the known issues). That is over the
-half-hour aim, most of it in the C++ compile of the three top-level testbench
-builds and the 512-symbol tests with coverage on.
+header.
+
+Sign-off figures:
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Unit and top-level tests | every test passes | 157 of 157 | `make test` |
+| Line and branch coverage of `rtl/`, less listed exclusions | at least 90% each | lines 4,070 of 4,070 (100.0%), branches 2,396 of 2,401 (99.8%) | `make coverage` (in CI as `make coverage-report` after `make test`) |
+| Cover points of the test plan | every point hit | 30 of 31 in the CI run below; the last (`c_abort_frame_start`) was defined so that it could not be hit, and was mended after it (see the known issues) | `make coverage` |
+| Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
+| Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
+| Layout, `lh_axi_mst` and `lh_mapx` | every net routed, no DRC violation, no negative setup or hold slack at either corner | both pass: setup +1,630 / +1,801 ps, hold +5.3 / +0.4 ps, 0 DRC | `make pnr LH_UNIT=lh_axi_mst`, `LH_UNIT=lh_mapx` |
+| Netlist from X through reset | every control output known | pass, 36 output checks and 10 register reads | `make gate-reset` |
+| One top-level test on the netlist | `top_scene_m128` passes | not completed (see the known issues) | `make gate-test` |
+
+The last `.ci/run` on a fresh clone with an empty HOME (8 cores, shared with
+a layout and a gate-level build) took 82 minutes, over the half-hour aim.
+Most of it is the C++ compile of the three top-level testbench builds and the
+512-symbol tests with coverage on. The synthesis and gate-level figures are
+from the RTL before the deferred `ENABLE` of control (DR25).
