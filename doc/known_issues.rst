@@ -8,9 +8,9 @@ Not yet run or not met
 ----------------------
 
 * ``make pnr`` lays out the block unit by unit, and only the units within
-  40,000 cells after synthesis. ``lh_axi_mst`` and ``lh_mapx`` pass every
-  check (doc/layout.rst). ``lh_ctrl`` (18,495 cells) and ``lh_ingest``
-  (24,115) are within the limit but have not completed a layout. The other
+  40,000 cells after synthesis. ``lh_axi_mst``, ``lh_mapx`` and ``lh_ctrl``
+  pass every check (doc/layout.rst). ``lh_ingest`` (24,115 cells) is within
+  the limit but its layout was stopped unfinished. The other
   five units are larger (``lh_ctdma`` 56,428 cells, ``lh_refdiv`` 89,052,
   ``lh_cfar`` 112,111, ``lh_doppler`` 144,051, ``lh_xform`` 194,684, of which
   ``lh_fft_core`` alone is 193,004) and have no size parameters of their own,

@@ -95,7 +95,7 @@ Unit            Cells       Layout
 ==============  ==========  ====================================================
 ``lh_axi_mst``  3,357       laid out
 ``lh_mapx``     5,908       laid out
-``lh_ctrl``     18,495      within the limit, not yet laid out
+``lh_ctrl``     18,495      laid out (19,476 on the RTL with the deferred enable)
 ``lh_ingest``   24,115      within the limit, not yet laid out
 ``lh_ctdma``    56,428      over the limit
 ``lh_refdiv``   89,052      over the limit
@@ -117,24 +117,24 @@ printed by ``syn/pnr_check.py``. Setup slack is the worst over both corners,
 and its path was at WC. Run time is the sum of the flow's steps on a machine
 shared with other jobs, and peak memory is that of the largest step.
 
-=================================  ==============  ==============
-Quantity                           ``lh_axi_mst``  ``lh_mapx``
-=================================  ==============  ==============
-cells after synthesis              3,357           5,908
-standard cells after layout        4,583           7,114
-RAM macros                         0               4 (128x64)
-standard-cell area                 581.3 um²       907.4 um²
-macro area                         0               1,444.6 um²
-utilization                        47.7%           41.7%
-worst setup slack (WC)             +1,629.95 ps    +1,800.60 ps
-total negative setup slack         0               0
-worst hold slack (both corners)    +5.28 ps (WC)   +0.40 ps (BC)
-router DRC violations              0               0
-unrouted nets                      none            none
-run time                           41.1 min        48.4 min
-peak memory                        2.46 GB         4.31 GB
-check                              passed          passed
-=================================  ==============  ==============
+=================================  ==============  ==============  ==============
+Quantity                           ``lh_axi_mst``  ``lh_mapx``     ``lh_ctrl``
+=================================  ==============  ==============  ==============
+cells after synthesis              3,357           5,908           19,476
+standard cells after layout        4,583           7,114           20,578
+RAM macros                         0               4 (128x64)      0
+standard-cell area                 581.3 um²       907.4 um²       2,883.2 um²
+macro area                         0               1,444.6 um²     0
+utilization                        47.7%           41.7%           42.1%
+worst setup slack (WC)             +1,629.95 ps    +1,800.60 ps    +1,229.35 ps
+total negative setup slack         0               0               0
+worst hold slack (both corners)    +5.28 ps (WC)   +0.40 ps (BC)   +34.30 ps (BC)
+router DRC violations              0               0               0
+unrouted nets                      none            none            none
+run time                           41.1 min        48.4 min        93.6 min
+peak memory                        2.46 GB         4.31 GB         6.91 GB
+check                              passed          passed          passed
+=================================  ==============  ==============  ==============
 
 In ``lh_axi_mst`` the worst hold path runs from ``i_axi_rdata[116]``
 through its input buffer to the register of ``o_r_data[116]``, at the slow
@@ -149,3 +149,7 @@ In ``lh_mapx`` the worst hold path is at the fast corner, from
 hold buffers in clock tree synthesis. The worst setup path runs from
 ``i_cell_valid`` to ``bank_addr_r``. The detailed router took 32 of the 48
 minutes and cleared 1,515 violations in four iterations.
+
+``lh_ctrl`` was laid out from the RTL with the deferred ``ENABLE`` of
+control (DR25). The layout of ``lh_ingest`` was started after it and stopped
+unfinished.

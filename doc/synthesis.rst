@@ -395,26 +395,27 @@ invariants of ``lh_isac_invariants``, which bind to the wrapper.
 Results
 ~~~~~~~
 
-The figures below were measured on the netlist of an earlier ``make synth``
-run of the default build, a few RTL commits before this one, with the same
-ports (630,000 cells, 65,414 flops, 395 RAM macros, 3 clock gates). Times
-are wall clock on a shared machine with ``JOBS=2``.
+The figures below were measured on the netlist of the latest run in the
+table of the default build above (638,361 cells, 66,114 flops, 395 RAM
+macros, 3 clock gates). Times are wall clock on a machine shared with the
+CI suite and a layout.
 
 =====================  ==========================  ==========  ===========  ========
 Target                 Step                        Time        Peak memory  Result
 =====================  ==========================  ==========  ===========  ========
-``make gate-models``   both traces, 400 cycles     24 s        0.3 GB       pass
-``make gate-reset``    Icarus compile              2 min 10 s  6.2 GB
-``make gate-reset``    reset, 36 checked cycles    2 min 9 s   2.3 GB       pass
+``make gate-models``   both traces, 400 cycles     under 1 min 0.3 GB       pass
+``make gate-reset``    Icarus compile              2 min 7 s   6.3 GB
+``make gate-reset``    reset, 36 checked cycles    1 min 44 s  2.3 GB       pass
                        and 10 register reads
-``make gate-test``     Yosys flatten               4 to 6 min  6.5 GB
-``make gate-test``     Verilator                   16 min      8.5 GB
-``make gate-test``     C++ compile, two jobs       stopped     1.1 GB each
-                                                   after 8 min
+``make gate-test``     Yosys flatten               about 5 min 6.5 GB
+``make gate-test``     Verilator and C++ compile   stopped     8.5 GB
+                                                   after 80 min
 ``make gate-test``     ``top_scene_m128``          not run
 =====================  ==========================  ==========  ===========  ========
 
 The reset test also passes with a reset of four cycles
-(``GATE_RESET_CYCLES=4``). The C++ compile was stopped with all 16 slow
-groups and one of the 16 fast groups built, so ``make gate-test`` has not
-yet run a test on any netlist, and its run time and result are open.
+(``GATE_RESET_CYCLES=4``, on the earlier netlist of the same build). The
+compile of ``make gate-test`` was stopped twice before it finished, once on
+an earlier netlist after 8 minutes of C++ and once on this one after 80
+minutes in all, so it has not yet run a test on any netlist, and its run time
+and result are open.

@@ -123,7 +123,7 @@ Sign-off figures:
 | Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
 | Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
-| Layout, `lh_axi_mst` and `lh_mapx` | every net routed, no DRC violation, no negative setup or hold slack at either corner | both pass: setup +1,630 / +1,801 ps, hold +5.3 / +0.4 ps, 0 DRC | `make pnr LH_UNIT=lh_axi_mst`, `LH_UNIT=lh_mapx` |
+| Layout, `lh_axi_mst`, `lh_mapx` and `lh_ctrl` | every net routed, no DRC violation, no negative setup or hold slack at either corner | all three pass: setup +1,630 / +1,801 / +1,229 ps, hold +5.3 / +0.4 / +34.3 ps, 0 DRC; `lh_ingest` not finished, larger units not laid out | `make pnr LH_UNIT=lh_axi_mst`, `LH_UNIT=lh_mapx`, `LH_UNIT=lh_ctrl` |
 | Netlist from X through reset | every control output known | pass, 36 output checks and 10 register reads | `make gate-reset` |
 | One top-level test on the netlist | `top_scene_m128` passes | not completed (see the known issues) | `make gate-test` |
 
