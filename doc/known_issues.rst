@@ -25,12 +25,16 @@ Not yet run or not met
   netlist (see synthesis.rst, Gate-level simulation).
 * CI takes longer than its aim of half an hour. The figure of the last run is
   in the README.
-* In the last full CI run the cover point ``c_abort_frame_start`` was not hit,
-  so ``make coverage-report`` failed. It required the run enable in the cycle
-  of the abort, but control clears the enable in the cycle its abort pulse
-  goes out, so it could never be hit. It now takes the enable of the cycle
-  before. Whether ``top_abort_start`` hits the mended point is stated in the
-  README.
+* ``make coverage`` is run by CI but does not yet decide its result. In the
+  last full CI run every line and branch figure met the target and 30 of 31
+  cover points were hit. The 31st, ``c_abort_frame_start``, required the run
+  enable in the cycle of the abort, but control clears the enable in that
+  cycle, and the framer opens a frame a few cycles after the port cycle of
+  its first beat, so the point could never be hit. It now covers an abort
+  between the report of a frame's end and the opening of the next frame in
+  the running state, with the enable of the cycle before. That definition
+  has not yet completed a run, so the report is printed in CI and not
+  counted until a run shows the point hit.
 * Map row writes that get an error response are not tested at the top level,
   because the top-level scoreboard requires every row word to be written. The
   map export's own tests answer row writes with errors, and the top-level

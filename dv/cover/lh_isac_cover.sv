@@ -38,13 +38,8 @@ module lh_isac_cover
     input logic enable,
     input logic abort,
     input logic framer_running,
-    input logic framer_armed,
-    input logic framer_offset,
     input logic framer_run,
-    input logic sample_valid,
-    input logic sample_marked,
-    input logic run_offset_zero,
-    input logic offset_left_zero,
+    input logic end_sent,
     input logic frame_open,
     input logic frame_has_ctx,
     input logic sym_active,
@@ -146,11 +141,12 @@ module lh_isac_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) CFAR_EN && cfar_gate_en);
 
   // Abort by framer state
-  // A frame would start in a cycle where the framer takes a sample of the run
-  // with no frame open, which is the framer's own rule with the abort left out.
-  // Control clears the enable in the cycle its abort pulse goes out, so the
-  // enable the frame would have started with is the one of the cycle before.
-  logic start_sample;
+  // The port cycle in which a frame starts falls between the report of the
+  // previous frame's end and the framer opening the next one, a few cycles
+  // later, because the samples still pass the skew FIFOs and the beat join.
+  // An abort there is the framer's "frame would start" case. Control clears
+  // the enable in the cycle its abort pulse goes out, so the enable the frame
+  // would have started with is the one of the cycle before.
   logic frame_would_start;
   logic enable_before;
 
@@ -158,9 +154,7 @@ module lh_isac_cover
   logic token_symbol;
   logic token_offered;
 
-  assign start_sample = (framer_armed && sample_marked && run_offset_zero) ||
-      (framer_offset && offset_left_zero) || framer_run;
-  assign frame_would_start = sample_valid && start_sample && !frame_open && enable_before;
+  assign frame_would_start = framer_run && enable_before && (end_sent || !frame_open);
   assign token_symbol = frame_open && frame_has_ctx && sym_active && !sym_has_bank;
   assign token_offered = sym_valid && sym_token && !sym_abort;
 
@@ -204,13 +198,8 @@ bind lh_isac lh_isac_cover #(
     .enable               (enable),
     .abort                (abort),
     .framer_running       (framer_running),
-    .framer_armed         (u_ingest.state_r == u_ingest.ST_ARMED),
-    .framer_offset        (u_ingest.state_r == u_ingest.ST_OFFSET),
     .framer_run           (u_ingest.state_r == u_ingest.ST_RUN),
-    .sample_valid         (u_ingest.sample_valid),
-    .sample_marked        (u_ingest.sample_marked),
-    .run_offset_zero      (u_ingest.run_offset_r == '0),
-    .offset_left_zero     (u_ingest.offset_left_r == '0),
+    .end_sent             (u_ingest.end_sent_r),
     .frame_open           (u_ingest.frame_open_r),
     .frame_has_ctx        (u_ingest.frame_has_ctx_r),
     .sym_active           (u_ingest.sym_active_r),

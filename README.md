@@ -65,8 +65,8 @@ make ci
 ```
 
 which runs `make lint` and `make elab`, then `make test` with `make formal`
-beside it, then the coverage report on the suite's own data, then
-`make mutants`:
+beside it, then the coverage report on the suite's own data (printed, not yet
+counted, see the known issues), then `make mutants`:
 
 | Target | What it does |
 | --- | --- |
@@ -119,7 +119,7 @@ Sign-off figures:
 | --- | --- | --- | --- |
 | Unit and top-level tests | every test passes | 157 of 157 | `make test` |
 | Line and branch coverage of `rtl/`, less listed exclusions | at least 90% each | lines 4,070 of 4,070 (100.0%), branches 2,396 of 2,401 (99.8%) | `make coverage` (in CI as `make coverage-report` after `make test`) |
-| Cover points of the test plan | every point hit | 30 of 31 in the CI run below; the last (`c_abort_frame_start`) was defined so that it could not be hit, and was mended after it (see the known issues) | `make coverage` |
+| Cover points of the test plan | every point hit | 30 of 31 in the CI run below; the last (`c_abort_frame_start`) was defined so that it could not be hit, and its mended definition has not completed a run (see the known issues) | `make coverage` |
 | Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
 | Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
