@@ -48,6 +48,8 @@ Port                   Width  Direction  Description
 ``i_rx_tdata``         4x64   in         two samples per beat per channel
 ``o_rx_tready``        4      out        receive stream ready
 ``i_tx_marker``        1      in         transmit-timing marker, one-cycle pulse
+``i_time``             64     in         time base, a free-running count shared by
+                                         every block of the chip
 ``i_ref_tvalid``       1      in         reference stream valid
 ``o_ref_tready``       1      out        reference stream ready
 ``i_ref_tdata``        32     in         two reference subcarriers per beat
@@ -89,7 +91,7 @@ ID    Client
 ====  ===============================
 0     corner-turn tile writer
 1     corner-turn tile reader
-2     map export
+2     map export (power map and channel map)
 3     detection list
 ====  ===============================
 
@@ -139,7 +141,14 @@ frame length is a multiple of 56.
 
 Frames of ``M`` symbols (128, 256 or 512, from ``FRAME_CFG.FLEN``) follow each
 other with no gap while ``ENABLE`` stays set. A frame starts with the first
-sample of its first symbol's prefix. When ``ENABLE`` is clear at a frame
+sample of its first symbol's prefix.
+
+Each frame takes a time stamp: the value of ``i_time`` in the cycle in which
+channel 0 accepts the beat that holds the frame's first sample. The time stamp
+is written into every header of the frame (map, channel map and list). Blocks
+that share the time base and the marker stamp the same frame with the same
+value, whatever their sequence numbers, so a user that combines the maps of
+several blocks compares time stamps, not sequence numbers. When ``ENABLE`` is clear at a frame
 boundary the framer returns to idle after the last sample of the frame, and
 waits for ``ENABLE`` and a marker again. ``MARKER_OFFSET``, ``CP_COUNT`` and the
 CP table are taken when the framer leaves idle and cannot be written while it
@@ -152,7 +161,8 @@ The block keeps three frame contexts. At each frame start the frame takes a
 free context together with a snapshot of the committed configuration, and
 every later step of that frame uses its snapshot, even while the next frame
 runs under new settings. The context is released when the frame's last header
-has been acknowledged by memory: the map header, and with ``CFAR_EN`` also the
+has been acknowledged by memory: the map header, with ``CHAN_EN`` in the
+frame's snapshot also the channel map header, and with ``CFAR_EN`` also the
 list header. If no context is free at a frame start, the whole frame is
 skipped: its symbols are counted in ``SYM_FRAMED`` and ``SYM_DROPPED`` as they
 pass, ``FRAMES_SKIPPED`` counts the frame, and nothing of it is written.
@@ -295,7 +305,7 @@ they are not in use. Everything else acts at once.
 =======  =======================  ======  ===========================================
 Offset   Name                     Access  Description
 =======  =======================  ======  ===========================================
-0x000    ``ID``                   RO      0x4C48_0100
+0x000    ``ID``                   RO      0x4C48_0110
 0x004    ``CTRL``                 RW      enable, commit, abort, counter clear
 0x008    ``STATUS``               RO      idle, running, commit pending, live contexts
 0x00C    ``IRQ_STATUS``           W1C     interrupt status
@@ -311,6 +321,8 @@ Offset   Name                     Access  Description
 0x03C    ``MAP_BASE_HI``          RW      map region base [39:32] (base)
 0x040    ``LIST_BASE_LO``         RW      detection list base [31:12] (base)
 0x044    ``LIST_BASE_HI``         RW      detection list base [39:32] (base)
+0x048    ``CHAN_BASE_LO``         RW      channel map region base [31:12] (base)
+0x04C    ``CHAN_BASE_HI``         RW      channel map region base [39:32] (base)
 0x050    ``CFAR_CFG``             RW      detector mode, rank, guard and training (config)
 0x054    ``CFAR_ALPHA``           RW      detector scales (config)
 0x058    ``CFAR_RANGE``           RW      detector range limits (config)
@@ -369,6 +381,8 @@ Register           Bits     Reset  Field
 ``FRAME_CFG``      [9]      0      ``COEF_BANK``
 ``FRAME_CFG``      [12]     0      ``WIN_EN``: apply the slow-time window
 ``FRAME_CFG``      [13]     0      ``WIN_BANK``
+``FRAME_CFG``      [16]     0      ``CHAN_EN``: write the channel map; refused
+                                   when set in a build without the map export
 ``RANGE_START``    [9:0]    0      first kept bin, 0 to 768; larger is refused
 ``MARKER_OFFSET``  [15:0]   0      samples from the marker beat to the first frame
 ``CP_COUNT``       [6:0]    56     table entries in use, 1 to 64; others refused
@@ -426,7 +440,8 @@ Each case below gets ``PSLVERR`` and leaves every register and table as it was:
 
 * a partial write (``PSTRB`` not all ones), an unmapped address, a write to a
   read-only register;
-* ``FRAME_CFG.FLEN`` = 3, ``RANGE_START`` above 768, ``CP_COUNT`` of 0 or above
+* ``FRAME_CFG.FLEN`` = 3, ``FRAME_CFG.CHAN_EN`` set in a build with
+  ``MAP_EXPORT_EN`` = 0, ``RANGE_START`` above 768, ``CP_COUNT`` of 0 or above
   64, ``DET_CAP`` of 0 or above 1024;
 * a ``CFAR_CFG`` write with ``GUARD_R`` above 2, ``TRAIN_R`` of 0 or above 4,
   ``GUARD_D`` above 4, ``TRAIN_D`` of 0 or above 8, or ``K`` of 0 or above
@@ -501,18 +516,82 @@ Word   Content
 5      dropped symbols of the frame
 6      ``RANGE_START``
 7      context
-8-15   zero
+8-11   zero
+12     time stamp [31:0]
+13     time stamp [63:32]
+14-15  zero
 =====  ===================================================================
 
 The header is written twice. Before the first row of a frame, the header is
 written with ``VALID`` clear and the flags word zero, and the rows start only
-after its write response.
+after its write response. The opening header already carries the time stamp.
 After the write response of the last row, the final header is written with
 ``VALID`` set. A frame's map can be overwritten by a later frame of the same
 context as soon as the context is released, so software must read a map as
 follows: read the header and check ``VALID`` and the sequence number, read the
 rows, then read the header again. If the second read shows the same sequence
 number with ``VALID`` set, the rows belong to that frame.
+
+Channel map region
+~~~~~~~~~~~~~~~~~~
+
+With ``FRAME_CFG.CHAN_EN`` in its snapshot, a frame also writes its channel
+map: the complex Doppler spectrum of every channel before the magnitude and
+the channel sum. This is what an angle-of-arrival estimator needs, because
+the phase across channels is lost in the power map. The channel map is built
+only with ``MAP_EXPORT_EN``.
+
+Context ``k`` writes its channel map at ``CHAN_BASE + k x 0x20_0000`` and its
+header at ``CHAN_BASE + 0x60_0000 + k x 64``, so the whole region is 6 MB plus
+192 bytes. Row ``(c, n)`` holds channel ``c`` (0 to 3) of kept bin
+``RANGE_START + n`` and starts at offset ``(c x 256 + n) x M x 4``. It holds
+``M`` cells in natural Doppler order, as in the power map, and cell ``d`` is
+at ``d x 4``. Each cell is a 32-bit complex value in block floating point
+(see Channel map cell):
+
+=======  =====  ==============================================================
+Bits     Field  Meaning
+=======  =====  ==============================================================
+[11:0]   I      signed mantissa of the real part
+[23:12]  Q      signed mantissa of the imaginary part
+[31:24]  E      signed exponent, the value is ``(I + jQ) x 2^E``
+=======  =====  ==============================================================
+
+The header is sixteen 32-bit little-endian words, with the two-write rule of
+the map header:
+
+=====  ===================================================================
+Word   Content
+=====  ===================================================================
+0      magic 0x4D43_484C
+1      frame sequence number
+2      ``M``
+3      frame exponent, signed (for information, already folded into the
+       cells)
+4      flags, as in the map header
+5      dropped symbols of the frame
+6      ``RANGE_START``
+7      context
+8-11   zero
+12     time stamp [31:0]
+13     time stamp [63:32]
+14-15  zero
+=====  ===================================================================
+
+The opening header (``VALID`` clear, flags zero) is written before the first
+row of the frame, and rows start only after its write response. The final
+header, with ``VALID`` set, is written after the write response of the last
+row. A frame with headers only gets the two headers and no row. Rows of the
+channel map and of the power map can be written in any order relative to
+each other, and so can the final headers of the two maps and of the list.
+Words 3 and 5 follow the same rule as in the map header.
+
+At full rate the channel map adds one cell per Doppler engine clock, 0.25
+beat per clock while the Doppler engine runs (1.2 GB/s at 307.2 MHz), four
+times the load of the power map. Over a 512-symbol frame this is 2 MB, 0.15
+beat per clock of the frame on average. The Doppler engine may stall while
+the channel map rows wait for memory, and the targets of the block (no drop
+at ``M`` = 512, the list within 2.5 ms) hold with the channel map on.
 
 Detection list region
 ~~~~~~~~~~~~~~~~~~~~~
@@ -546,12 +625,15 @@ Word   Header content
 6      ``RANGE_START``
 7      context
 8      detections found, written or not
-9-15   zero
+9-11   zero
+12     time stamp [31:0]
+13     time stamp [63:32]
+14-15  zero
 =====  ===================================================================
 
 The list header follows the same two-write rule as the map header. The
-opening header has words 2, 3 and 8 zero and the other words as in the final
-header. Entries are written in order, after the opening header's response, in
+opening header has words 2, 3 and 8 zero and the other words, the time stamp
+included, as in the final header. Entries are written in order, after the opening header's response, in
 bursts of 1 to 16 beats that never cross a 4 KB boundary. How entries are
 grouped into bursts is free. The final header is written after the response
 of the last entry. A frame with headers only gets the two headers and no
@@ -569,7 +651,8 @@ the end and ``AXI_ERROR`` is set in its header. The next frame starts clean.
 A failed entry write or opening header write is not retried either, the
 entries after it are still written, and the list runs to its final header,
 which has ``AXI_ERROR`` set. The same holds for the rows of a map whose
-opening header failed. Each header carries the frame's flags as
+opening header failed, and for the rows of a channel map, which follow the
+rules of the power map rows. Each header carries the frame's flags as
 they stand when it is written, so the map header of a frame does not show an
 error of a list write that came after it, and the other way round.
 
@@ -812,6 +895,28 @@ clutter mean is the exact 25-bit sum times ``round(2^25 / N)`` from a constant
 table, rounded, where ``N`` is the number of processed symbols of the channel.
 The Doppler engine grows its words by one bit per stage, sums the power of the
 four channels exactly, and folds the frame exponent into the binary32 cells.
+
+Channel map cell
+~~~~~~~~~~~~~~~~
+
+A channel map cell holds ``X[c](n, d) = sum over m of w(m) r[c][m](n)
+e^(-j2 pi md/M)``, the term inside the magnitude of the map cell formula
+above, in units of an input sample. Let ``a + jb`` be the Doppler engine's
+output for that cell, integers at exponent ``f`` (the frame exponent with the
+engine's own growth folded in). The cell exponent ``E`` is the smallest
+integer of at least -128 for which ``round(a x 2^(f - E))`` and
+``round(b x 2^(f - E))`` both lie in -2048 to 2047, with rounding to nearest
+and ties to even, and those are ``I`` and ``Q``. A zero output gives ``I = Q
+= 0`` and ``E = -128``. Every cell with ``E`` above -128 therefore has the
+larger of ``|I|`` and ``|Q|`` at 1024 or more (or a rounded value that
+reached 2048 and was taken at ``E + 1``). Cells of different channels,
+frames and blocks compare directly.
+
+The scoreboard's per-cell bound against a double-precision model is
+``|X - X_model| <= 2^-10 x |X_model| + 2^-12 x Xmax``, where ``Xmax`` is the
+largest ``|X_model|`` of the frame's channel map, and the sum over the four
+channels of ``|X|^2`` agrees with the power map cell within the power map's
+own bound.
 
 Error budget
 ~~~~~~~~~~~~
