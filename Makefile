@@ -242,7 +242,11 @@ print-top-%:
 # other, and the target fails if the flow or the check failed on any of them.
 # This is not part of CI, because even a unit of 6,000 cells takes most of an
 # hour.
+# A unit can be any module of the design, with parameter overrides after a
+# colon (lh_fft_rotator:SPAN=1024,SPATIAL=0). PNR_STOP=synth stops each run
+# after synthesis and prints its cell count.
 LH_UNIT ?= $(PNR_UNITS)
+PNR_STOP ?= finish
 PNR_UNITS := lh_axi_mst lh_mapx lh_ctrl lh_ingest
 PNR_DIR ?= $(BUILD)/pnr
 PNR_CORES ?= 4
@@ -250,15 +254,18 @@ PNR_CORES ?= 4
 pnr:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: FLOW_HOME must point to the flow folder of the OpenROAD flow scripts"; exit 1; fi
-	@failed=""; for unit in $(LH_UNIT); do \
-	  dir=$(PNR_DIR)/$$unit; rm -rf $$dir && mkdir -p $$dir && cp -r rtl syn $$dir/ || exit 1; \
-	  echo "pnr: $$unit, log in $$dir/flow.log"; \
+	@failed=""; for spec in $(LH_UNIT); do \
+	  unit=$${spec%%:*}; params=$$(echo "$$spec" | sed -n 's/^[^:]*://p'); \
+	  name=$$(echo "$$spec" | tr ':,=' '___'); \
+	  dir=$(PNR_DIR)/$$name; rm -rf $$dir && mkdir -p $$dir && cp -r rtl syn $$dir/ || exit 1; \
+	  echo "pnr: $$spec, log in $$dir/flow.log"; \
 	  if MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$unit/syn/config.mk LH_UNIT=$$unit NUM_CORES=$(PNR_CORES) \
-	      finish > $$dir/flow.log 2>&1; then \
-	    $(PYTHON) syn/pnr_check.py $$dir $$unit || failed="$$failed $$unit"; \
+	      DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$name/syn/config.mk LH_UNIT=$$unit LH_PARAMS="$$params" \
+	      NUM_CORES=$(PNR_CORES) $(PNR_STOP) > $$dir/flow.log 2>&1; then \
+	    if [ "$(PNR_STOP)" = finish ]; then $(PYTHON) syn/pnr_check.py $$dir $$unit || failed="$$failed $$spec"; \
+	    else grep -E "cells$$" $$dir/reports/asap7/$$unit/base/synth_stat.txt | head -1; fi; \
 	  else \
-	    tail -30 $$dir/flow.log; echo "pnr: the flow failed on $$unit"; failed="$$failed $$unit"; \
+	    tail -30 $$dir/flow.log; echo "pnr: the flow failed on $$spec"; failed="$$failed $$spec"; \
 	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed on$$failed"; exit 1; fi

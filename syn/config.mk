@@ -16,8 +16,11 @@ LH_ROOT := $(realpath $(dir $(DESIGN_CONFIG))..)
 export VERILOG_FILES = $(addprefix $(LH_ROOT)/,$(shell cd $(LH_ROOT) && awk -f syn/flist.awk rtl/lh_isac.f))
 export SDC_FILE      = $(LH_ROOT)/syn/constraint.sdc
 
+comma := ,
 ifeq ($(LH_UNIT),lh_isac)
 export VERILOG_TOP_PARAMS = CFAR_EN 1 MAP_EXPORT_EN 1
+else ifneq ($(LH_PARAMS),)
+export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(comma), ,$(LH_PARAMS)))
 endif
 export VERILOG_DEFINES    = -D SYNTHESIS -D LH_ASAP7_MACROS -D LH_ASAP7_CELLS -D OPENROAD_CLKGATE
 
