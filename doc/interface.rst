@@ -648,6 +648,36 @@ and ``ABORTED`` set. Frames already in the back end finish normally. The framer
 waits for ``ENABLE`` and a marker again, and the reference store is emptied
 when ``ENABLE`` is set.
 
+Which frame an ``ABORT`` stops is decided at the ports, whatever the skew of
+the streams and wherever a frame boundary falls in a beat. The cycle of an
+``ABORT`` is the access cycle of the ``CTRL`` write that sets it. A frame ends
+in cycle ``E``, in which channel 0 accepts the beat that holds its last
+sample, and the next frame starts in cycle ``T``, in which channel 0 accepts
+the beat that holds that frame's first sample. ``T`` equals ``E`` when the
+boundary falls inside a beat, and is the next beat of channel 0 otherwise.
+The first frame of a run starts with the beat that holds sample
+``MARKER_OFFSET`` of the run and has no ``E``.
+
+=====================  ==================================  =====================================
+``ABORT`` in cycle     frame that ends in ``E``            frame that starts in ``T``
+=====================  ==================================  =====================================
+before ``E``           aborted: headers only, ``ABORTED``  does not start
+``E`` to ``T``         completes, not flagged ``ABORTED``  does not start: no context, no
+                                                           sequence number
+``T + 1`` or later     completes, not flagged ``ABORTED``  starts and is aborted: headers only,
+                                                           ``ABORTED``
+=====================  ==================================  =====================================
+
+A frame that completes this way gets its map and list, but its symbols that
+still wait for their transforms at the ``ABORT`` (at least its last, when the
+``ABORT`` comes before ``T + 1``) are dropped and counted in its header. A
+frame that starts and is aborted takes its context and sequence number, or is
+skipped if no context is free, and usually ends before its first useful
+sample, so its header counts no symbol. For example, with the streams at full
+rate and the boundary between two beats, ``E`` is ``T - 5``, and an ``ABORT``
+written in any of the cycles ``T - 5`` to ``T`` lets the frame end in ``E``
+complete and starts nothing.
+
 An error response (SLVERR or DECERR) on any burst counts once in
 ``AXI_ERRORS``, raises ``AXI_ERROR``, and flags the frame the burst belongs to.
 
@@ -686,12 +716,17 @@ Simultaneous requests
      - the bit stays set
    * - counter read in the cycle it increments
      - the read returns the value before the increment
-   * - ``ABORT`` in the cycle a frame would start
+   * - ``ABORT`` in the cycle ``T`` in which channel 0 accepts the beat
+       that holds the first sample of a frame, or in an earlier cycle after
+       the beat that holds the last sample of the frame before
      - the frame does not start and takes no context or sequence number. The
        frame before it is treated as in the idle case below: it is not flagged
        ``ABORTED`` and gets its map and list, and its symbols that still wait
        for their transforms (at least its last) are dropped and counted in its
        header
+   * - ``ABORT`` in cycle ``T + 1`` or later
+     - the frame starts and is aborted with headers only, and the frame
+       before completes as in the row above (see Abort, errors and reset)
    * - a second ``ABORT`` before the first has taken effect
      - both act as one abort
    * - ``ABORT`` while the framer is idle
