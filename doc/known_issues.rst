@@ -80,8 +80,6 @@ Open points
   not check this itself.
 * The divider's port ``i_framer_running`` carries "framer running or symbols
   pending" at the top level, so its name says less than it carries.
-* The detector converts its sums with the Doppler engine's float converter
-  (``lh_doppler_float``), which now serves two units under a unit's name.
 * The top-level testbench and the gap tests each keep a watch of the marker
   beat on the receive ports, written twice.
 * After ``ENABLE`` is cleared during the last frame, the divider counts as

@@ -54,9 +54,10 @@ Setup
 
 Top. ``LH_UNIT`` sets ``DESIGN_NAME`` in ``syn/config.mk``, and the default
 is ``lh_isac``, so ``make synth`` is unchanged. Every unit reads the whole
-source list of ``rtl/lh_isac.f``, because some units use modules of another
-(``lh_cfar`` uses the float converter of ``lh_doppler``). Yosys elaborates
-only what the top instantiates. The top-level parameters ``CFAR_EN`` and
+source list of ``rtl/lh_isac.f``, which starts with the shared modules of
+``rtl/lh_common.f`` (among them the float converter ``lh_float`` that the
+Doppler engine and the detector both use). Yosys elaborates only what the top
+instantiates. The top-level parameters ``CFAR_EN`` and
 ``MAP_EXPORT_EN`` are passed only to ``lh_isac``.
 
 Constraints. The SDC takes its ``current_design`` from ``DESIGN_NAME``, so

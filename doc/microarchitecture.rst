@@ -230,7 +230,8 @@ Detections leave the core in raster order through a short FIFO. The list
 writer counts them, writes the first ``DET_CAP`` as entries in bursts that end
 on a 256-byte line (so none crosses 4 KB), flushes a short burst when the
 frame's detections end or the cap is reached, and converts the two sums to
-binary32 with the Doppler engine's float converter. Every handshake with the
+binary32 with the shared float converter ``lh_float``, the one the Doppler
+engine uses for map cells. Every handshake with the
 core is qualified by the core's clock enable, so a transfer is seen by both
 sides or by neither. The core raises ``o_pending`` while it has work that
 needs clock edges without new input, and the unit's gate request is that, or

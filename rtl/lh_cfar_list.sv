@@ -242,7 +242,7 @@ module lh_cfar_list
   assign o_overflow_ctx = ctx_r;
 
   // Sums to binary32
-  lh_doppler_float #(
+  lh_float #(
       .VALUE_W(CFAR_SUM_W),
       .EXP2_W (FLOAT_SCALE_W),
       .TAG_W  (RANGE_W + SYM_W)
@@ -258,7 +258,7 @@ module lh_cfar_list
       .o_tag  ({out_row, out_doppler})
   );
 
-  lh_doppler_float #(
+  lh_float #(
       .VALUE_W(CFAR_SUM_W),
       .EXP2_W (FLOAT_SCALE_W),
       .TAG_W  (CELL_W)

@@ -4,5 +4,4 @@ rtl/lh_doppler_bf.sv
 rtl/lh_doppler_twmul.sv
 rtl/lh_doppler_fft.sv
 rtl/lh_doppler_acc.sv
-rtl/lh_doppler_float.sv
 rtl/lh_doppler.sv

@@ -422,7 +422,7 @@ module lh_doppler
   // 2^(2 * frame_exp - 4) per unit
   assign scale = (EXP2_W'(frame_r.frame_exp) <<< 1) - EXP2_W'(2 * KEEP_FRAC_W);
 
-  lh_doppler_float #(
+  lh_float #(
       .VALUE_W(ACC_W),
       .EXP2_W (EXP2_W),
       .TAG_W  (CELL_TAG_W)

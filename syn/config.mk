@@ -1,9 +1,9 @@
 # Lhotse-ISAC synthesis on ASAP7, default build (CFAR_EN = 1, MAP_EXPORT_EN = 1)
 
 # LH_UNIT selects one module of the design as the top, for layout unit by unit.
-# Every unit reads the whole file list, because some units share modules
-# (lh_cfar uses the float converter of lh_doppler), and the flow elaborates
-# only what the top instantiates.
+# Every unit reads the whole file list, and the flow elaborates only what the
+# top instantiates. Shared modules (lh_fifo, lh_float and the RAM and clock-gate
+# wrappers) are listed in rtl/lh_common.f.
 LH_UNIT ?= lh_isac
 
 export PLATFORM    = asap7

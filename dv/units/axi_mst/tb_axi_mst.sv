@@ -495,7 +495,7 @@ module tb_axi_mst;
 
       if (awvalid && awready) begin
         if (expected_aw.size() == 0) fail("AW with no grant");
-        else if (expected_aw[0] != '{awid, awaddr, awlen})
+        else if (expected_aw[0] != aw_t'{awid, awaddr, awlen})
           fail($sformatf(
                "AW id %0d addr %h len %0d, expected id %0d addr %h len %0d",
                awid,
@@ -509,7 +509,7 @@ module tb_axi_mst;
       end
       if (wvalid && wready) begin
         if (expected_w.size() == 0) fail("W beat with no grant");
-        else if (expected_w[0] != '{wdata, wlast})
+        else if (expected_w[0] != beat_t'{wdata, wlast})
           fail($sformatf("W beat %h last %0d out of grant order", wdata, wlast));
         else void'(expected_w.pop_front());
         if (wstrb != '1) fail("partial strobes");

@@ -1,4 +1,4 @@
-tb_cfar_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f -f rtl/lh_cfar.f rtl/lh_doppler_float.sv dv/models/lh_axi_mem.sv \
+tb_cfar_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f -f rtl/lh_cfar.f dv/models/lh_axi_mem.sv \
   dv/units/cfar/tb_cfar.sv
 tb_cfar_FLAGS := -Idv/units/cfar
 

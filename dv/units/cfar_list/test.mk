@@ -1,4 +1,4 @@
-tb_cfar_list_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f rtl/lh_doppler_float.sv rtl/lh_cfar_list.sv \
+tb_cfar_list_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f rtl/lh_cfar_list.sv \
   dv/models/lh_axi_mem.sv dv/units/cfar_list/tb_cfar_list.sv
 
 TESTS += cfar_list_basic
@@ -35,7 +35,7 @@ cfar_list_reset_TOP := tb_cfar_list
 cfar_list_reset_ARGS := +test=reset
 cfar_list_reset_SEED := 2
 
-tb_cfar_unit_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f rtl/lh_doppler_float.sv -f rtl/lh_cfar.f \
+tb_cfar_unit_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f -f rtl/lh_cfar.f \
   dv/models/lh_axi_mem.sv dv/units/cfar_list/tb_cfar_unit.sv
 
 TESTS += cfar_list_unit_gating

@@ -5,7 +5,7 @@
 // subnormal result), shifts with round and sticky bits, and rounds to nearest
 // even. Zero gives +0.0 and a result past the largest finite value gives
 // +infinity.
-module lh_doppler_float
+module lh_float
   import lh_pkg::*;
 #(
     parameter int VALUE_W = 62,
@@ -170,7 +170,7 @@ module lh_doppler_float
   assign o_valid = valid_r[4];
 
   if (SHIFT_MAX >= 2 ** AMOUNT_W) begin : g_width_check
-    $error("lh_doppler_float: VALUE_W must be below %0d", 2 ** AMOUNT_W - 1);
+    $error("lh_float: VALUE_W must be below %0d", 2 ** AMOUNT_W - 1);
   end
 
 endmodule
