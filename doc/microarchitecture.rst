@@ -49,6 +49,17 @@ it. An abort after that cycle lets the frame finish on the samples already in
 the block and only stops the next frame from starting, so control flags a
 frame ``ABORTED`` only when the abort comes before its end.
 
+The framer also notes the cycle in which channel 0 accepts the beat that holds
+the first sample of the next frame. An abort that reaches it two or more
+cycles after that beat (a ``CTRL`` write one cycle or more after it, since
+control registers the write) is held back: the framer runs on without the
+enable until that sample arrives and the frame has started, and then aborts
+the frame and pulses ``o_abort_late``. Control passes that pulse to the
+contexts as an abort, so the started frame is flagged ``ABORTED`` whatever
+the skew FIFOs held at the time of the write. The scheduler has already seen
+the written abort and drops symbols from then on until the acknowledgement,
+which follows the late abort entry.
+
 A context is released when the last header of its frame has its B response
 (``i_map_hdr_done`` and, with ``CFAR_EN``, ``i_list_hdr_done``). Per-context
 flags (aborted, AXI error, overflow) and the dropped-symbol count are kept

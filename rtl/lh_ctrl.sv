@@ -51,6 +51,7 @@ module lh_ctrl
     input logic [CTX_W-1:0] i_frame_end_ctx,
     input logic             i_frame_skipped,
     input logic             i_framer_running,
+    input logic             i_abort_late,
     input logic             i_sym_framed,
     input logic             i_sym_skipped,
 
@@ -208,7 +209,7 @@ module lh_ctrl
       flush_r <= 1'b0;
       run_enable_r <= 1'b0;
     end else begin
-      leftover_r <= !o_abort && (i_framer_running || (leftover_r && !block_idle));
+      leftover_r <= !o_abort && !i_abort_late && (i_framer_running || (leftover_r && !block_idle));
       flush_r <= flush_due;
       run_enable_r <= o_enable;
     end
@@ -217,6 +218,8 @@ module lh_ctrl
   assign o_enable = ctrl_enable && (run_enable_r || !leftover_r);
   assign o_abort  = ctrl_abort || flush_r;
 
+  // An abort that the framer holds back until the frame it stops has started
+  // reaches the contexts late, to flag that frame
   lh_ctrl_ctx #(
       .CFAR_EN      (CFAR_EN),
       .MAP_EXPORT_EN(MAP_EXPORT_EN)
@@ -224,7 +227,7 @@ module lh_ctrl
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_next_cfg         (next_cfg),
-      .i_abort            (o_abort),
+      .i_abort            (o_abort || i_abort_late),
       .i_frame_start      (i_frame_start),
       .i_frame_end        (i_frame_end),
       .i_frame_end_ctx    (i_frame_end_ctx),

@@ -6,8 +6,9 @@
 // banks are taken. Finished symbols and tokens are announced in order, and
 // every abort is acknowledged after the last entry announced before it.
 // Frame ends are reported when channel 0 accepts the beat that holds the
-// last sample, so an abort is judged by port cycles and not by where the
-// frame boundary falls in the beat.
+// last sample, and frame starts are noted at the beat that holds the first,
+// so an abort is judged by port cycles and not by where the frame boundary
+// falls in the beat or how long the samples wait in the skew FIFOs.
 module lh_ingest
   import lh_pkg::*;
 (
@@ -34,6 +35,7 @@ module lh_ingest
     output logic                   o_frame_skipped,
     output logic [RUN_FRAME_W-1:0] o_skip_frame,
     output logic                   o_running,
+    output logic                   o_abort_late,
     output logic                   o_sym_framed,
     output logic                   o_sym_skipped,
 
@@ -234,6 +236,12 @@ module lh_ingest
   logic end_ahead;
   logic abort_frame;
   logic abort_partial;
+  logic abort_in;
+  logic abort_defer;
+  logic abort_defer_r;
+  logic abort_fire;
+  logic defer_active;
+  logic edge_sent_r;
   logic [CP_IDX_W:0] cp_idx_inc;
   logic [CP_IDX_W-1:0] cp_idx_wrap;
 
@@ -242,8 +250,20 @@ module lh_ingest
   // already inside the block, so an abort lets them finish the frame and only
   // stops the next one from starting. Control has closed the frame by then
   // and will not flag it aborted.
-  assign abort_now  = i_abort && !end_sent_r;
-  assign abort_hold = i_abort && end_sent_r;
+  assign abort_now  = abort_in && !end_sent_r;
+  assign abort_hold = abort_in && end_sent_r;
+
+  // Abort after a frame start seen at the port
+  // An abort that comes a cycle or more after the beat holding a frame's first
+  // sample waits until that sample has reached us and the frame is open, and
+  // then aborts that frame. Until then the framer runs on without the enable,
+  // which control cleared with the abort.
+  logic start_old_r;
+
+  assign abort_defer  = i_abort && start_old_r;
+  assign abort_fire   = abort_defer_r && frame_open_r && !edge_sent_r;
+  assign abort_in     = (i_abort && !abort_defer) || abort_fire;
+  assign defer_active = abort_defer || abort_defer_r;
 
   // Samples that belong to the run
   always_comb begin
@@ -259,7 +279,7 @@ module lh_ingest
   end
 
   // Frame, symbol and prefix position
-  assign take = run_sample && (frame_open_r || (i_enable && !finish_r));
+  assign take = run_sample && (frame_open_r || ((i_enable || defer_active) && !finish_r));
   assign frame_start = take && !frame_open_r;
   assign has_ctx = frame_start ? i_ctx_free : frame_has_ctx_r;
   assign last_sym = frame_start ? SYM_W'(flen_symbols(i_next_flen) - 1) : frame_last_sym_r;
@@ -292,15 +312,16 @@ module lh_ingest
       case (state_r)
         ST_IDLE: if (marker_take) state_nxt = ST_ARMED;
         ST_ARMED: begin
-          if (!i_enable) state_nxt = ST_IDLE;
+          if (!i_enable && !defer_active) state_nxt = ST_IDLE;
           else if (sample_marked) state_nxt = (run_offset_r == '0) ? ST_RUN : ST_OFFSET;
         end
         ST_OFFSET: begin
-          if (!i_enable) state_nxt = ST_IDLE;
+          if (!i_enable && !defer_active) state_nxt = ST_IDLE;
           else if (sample_valid && offset_left_r == '0) state_nxt = ST_RUN;
         end
         default: begin
-          if ((!i_enable || abort_hold || finish_r) && (frame_done || !frame_open_r))
+          if (((!i_enable && !defer_active) || abort_hold || finish_r) &&
+              (frame_done || !frame_open_r))
             state_nxt = ST_IDLE;
         end
       endcase
@@ -407,6 +428,73 @@ module lh_ingest
       else if (abort_hold) finish_r <= 1'b1;
     end
   end
+
+  // Frame start seen at the port
+  // The next frame starts in the beat of the last sample when that sample is
+  // the earlier one, and in the next beat of channel 0 otherwise. The first
+  // frame of a run starts in the beat that holds sample MARKER_OFFSET,
+  // counted here from the marker beat in steps of two samples.
+  logic edge_ahead;
+  logic in_last_any;
+  logic start_next_r;
+  logic port_armed_r;
+  logic [MARKER_OFFSET_W-1:0] port_left_r;
+  logic [MARKER_OFFSET_W-1:0] port_offset;
+  logic first_start;
+  logic start_beat;
+  logic start_seen_r;
+  logic start_seen_nxt;
+
+  assign in_last_any = (state_r == ST_RUN) && frame_open_r && (sym_r == frame_last_sym_r) &&
+      (cp_left_r == '0);
+  assign edge_ahead = ch0_accept && !edge_sent_r && in_last_any &&
+      (beyond == LEFT_W'(1) || beyond == LEFT_W'(2));
+  assign port_offset = marker_take ? i_marker_offset : run_offset_r;
+  assign first_start = ch0_accept && ((marker_wait && port_offset < MARKER_OFFSET_W'(2)) ||
+                                      (port_armed_r && port_left_r < MARKER_OFFSET_W'(2)));
+  assign start_beat = first_start || (edge_ahead && beyond == LEFT_W'(1)) ||
+      (ch0_accept && start_next_r);
+
+  always_comb begin
+    start_seen_nxt = start_seen_r;
+    if (start_beat && i_enable && !i_abort && !finish_r) start_seen_nxt = 1'b1;
+    if (frame_start || abort_now || abort_hold || state_nxt == ST_IDLE) start_seen_nxt = 1'b0;
+    if (!i_enable && !i_abort && !abort_defer_r) start_seen_nxt = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_sent_r <= 1'b0;
+      start_next_r <= 1'b0;
+      port_armed_r <= 1'b0;
+      port_left_r <= '0;
+      start_seen_r <= 1'b0;
+      start_old_r <= 1'b0;
+      abort_defer_r <= 1'b0;
+    end else begin
+      if (frame_done || abort_now) edge_sent_r <= 1'b0;
+      else if (edge_ahead) edge_sent_r <= 1'b1;
+
+      if (state_nxt == ST_IDLE || ch0_accept) start_next_r <= 1'b0;
+      if (edge_ahead && beyond == LEFT_W'(2) && state_nxt != ST_IDLE) start_next_r <= 1'b1;
+
+      if (state_nxt == ST_IDLE) begin
+        port_armed_r <= 1'b0;
+      end else if (ch0_accept && marker_wait) begin
+        port_armed_r <= (port_offset >= MARKER_OFFSET_W'(2));
+        port_left_r  <= port_offset - MARKER_OFFSET_W'(2);
+      end else if (ch0_accept && port_armed_r) begin
+        port_armed_r <= (port_left_r >= MARKER_OFFSET_W'(2));
+        port_left_r  <= port_left_r - MARKER_OFFSET_W'(2);
+      end
+
+      start_seen_r  <= start_seen_nxt;
+      start_old_r   <= start_seen_r && start_seen_nxt;
+      abort_defer_r <= (abort_defer || abort_defer_r) && !abort_fire;
+    end
+  end
+
+  assign o_abort_late = abort_fire;
 
   always_ff @(posedge i_clk) begin
     cp_lookup_r <= run_cp_table_r[cp_next_idx_r];
@@ -545,6 +633,10 @@ module lh_ingest
   a_end_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish_r |-> (end_sent_r && frame_open_r))
   else $error("lh_ingest: abort waits for a frame that is not open");
+
+  a_defer_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_defer_r |-> (state_r != ST_IDLE))
+  else $error("lh_ingest: abort waits for a frame start while idle");
 
   a_run_frame_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_open_r |-> (state_r == ST_RUN))

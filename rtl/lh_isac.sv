@@ -105,6 +105,7 @@ module lh_isac
   logic sym_ready;
   lh_sym_info_t sym_info;
   logic abort_ack;
+  logic abort_late;
   logic sb_rd_en;
   logic sb_rd_bank;
   logic [CH_W-1:0] sb_rd_ch;
@@ -260,6 +261,7 @@ module lh_isac
       .i_frame_end_ctx    (frame_end_ctx),
       .i_frame_skipped    (frame_skipped),
       .i_framer_running   (framer_running),
+      .i_abort_late       (abort_late),
       .i_sym_framed       (sym_framed),
       .i_sym_skipped      (sym_skipped),
       .i_sym_done         (sym_done),
@@ -319,6 +321,7 @@ module lh_isac
       .o_frame_skipped  (frame_skipped),
       .o_skip_frame     (skip_frame),
       .o_running        (framer_running),
+      .o_abort_late     (abort_late),
       .o_sym_framed     (sym_framed),
       .o_sym_skipped    (sym_skipped),
       .o_sym_valid      (sym_valid),

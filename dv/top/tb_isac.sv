@@ -2379,6 +2379,7 @@ module tb_isac #(
       "top_zero_scale_blank": test_zero_scale_blank();
       "top_abort_idle": test_abort_idle();
       "top_abort_start": test_abort_start();
+      "top_abort_start_window": test_abort_start_window();
       "top_abort_bank": test_abort_bank();
       "top_abort_tokens": test_abort_tokens();
       "top_axi_error_tiles": test_axi_error_tiles();

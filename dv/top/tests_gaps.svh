@@ -471,11 +471,13 @@ endtask
 // before completes without the ABORTED flag. Whether its last symbols, which
 // still wait for their transforms, are dropped is not fixed by the table, so
 // we take the count from its header and drop the last ones in the model.
-task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int dropped_total);
+task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int dropped_total,
+                                input int delta = 0);
   localparam int M = 128;
   lh_scene scene;
   lh_radio_synth synth;
   frame_rec f;
+  frame_rec cut;
   longint start_sample;
   longint target;
   int dropped;
@@ -490,6 +492,8 @@ task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int 
   f.compare_cells = 1'b0;
   frames.push_back(f);
   next_seq++;
+  cut = null;
+  if (delta > 0) cut = expect_aborted(scene, M, 0);
 
   reg_write(REG_MARKER_OFFSET, 32'(scene.marker_offset));
   reg_write(REG_RANGE_START, 32'h0);
@@ -513,23 +517,26 @@ task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int 
       pause_poller();
 
       // The write's access phase is sampled three edges after the call
-      while (cycle < target - 3) @(posedge clk);
+      while (cycle < target - 3 + delta) @(posedge clk);
       reg_write(REG_CTRL, CTRL_ABORT_WRITE);
       wait_sample(start_sample);
       $display("cycle %0d: ABORT written, first sample of the next frame accepted in cycle %0d",
                abort_write_cycle, sample_cycle(start_sample));
-      if (abort_write_cycle != sample_cycle(start_sample))
+      if (abort_write_cycle != sample_cycle(start_sample) + delta)
         fail($sformatf(
-             "ABORT landed %0d cycles after the frame start, so the case is not covered",
+             "ABORT landed %0d cycles after the frame start instead of %0d, so the case is not covered",
              abort_write_cycle - sample_cycle(
                  start_sample
-             )
+             ),
+             delta
              ));
       poll_enable = 1'b1;
     end
   join
   wait_status(STATUS_IDLE_BIT, STATUS_IDLE_BIT, DRAIN_LIMIT, "STATUS.IDLE after ABORT");
-  repeat (ABORT_SETTLE) if (!f.checked) @(posedge clk);
+  repeat (ABORT_SETTLE) if (!f.checked || (cut != null && !cut.checked)) @(posedge clk);
+  if (cut != null && !cut.checked)
+    fail($sformatf("frame %0d, started before the ABORT, has no final header", cut.seq));
   if (!f.checked || f.ctx < 0) begin
     fail($sformatf("frame %0d has no final header", f.seq));
     return;
@@ -572,6 +579,36 @@ task automatic test_abort_start();
   run_frames(standard_scene(37), '{M}, '{0}, 1'b0, 1'b0);
   wait_frames_checked(DRAIN_LIMIT);
   check_counters(3 * M, dropped, 0, 0);
+endtask
+
+// ABORT in each cycle from two before to two after the port cycle of the beat
+// that holds a frame's first sample, with the boundary between two beats, so
+// the frame before ends five cycles earlier and completes every time. Up to
+// that beat the frame does not start, and from the cycle after it the frame
+// starts and ends at once with headers only.
+task automatic test_abort_start_window();
+  localparam int M = 128;
+  int dropped;
+  int framed;
+
+  start_block();
+  u_radio.gap_percent = 0;
+  u_radio.skew = '{default: 0};
+  dropped = 0;
+  framed = 0;
+  for (int delta = -2; delta <= 2; delta++) begin
+    $display("cycle %0d: ABORT %0d cycles from the frame start", cycle, delta);
+    abort_next_frame(60 + delta, MARKER_OFFSET - 1, dropped, delta);
+    framed += M;
+    check_counters(framed, dropped, 0, 0);
+  end
+
+  // A clean frame
+  u_radio.gap_percent = 20;
+  u_radio.skew = '{0, 3, 7, 1};
+  run_frames(standard_scene(63), '{M}, '{0}, 1'b0, 1'b0);
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(framed + M, dropped, 0, 0);
 endtask
 
 // ABORT in the middle of symbol 45 while it is written to its buffer. Symbol

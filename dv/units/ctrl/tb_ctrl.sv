@@ -127,6 +127,7 @@ module tb_ctrl #(
       .i_frame_end_ctx    (frame_end_ctx),
       .i_frame_skipped    (frame_skipped),
       .i_framer_running   (framer_running),
+      .i_abort_late       (1'b0),
       .i_sym_framed       (sym_framed),
       .i_sym_skipped      (sym_skipped),
       .i_sym_done         (sym_done),

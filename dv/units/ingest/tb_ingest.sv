@@ -28,6 +28,7 @@ module tb_ingest;
   logic [CTX_W-1:0] frame_end_ctx;
   logic frame_skipped;
   logic running;
+  logic abort_late;
   logic sym_framed;
   logic sym_skipped;
   logic sym_valid;
@@ -62,6 +63,7 @@ module tb_ingest;
       .o_frame_end_ctx  (frame_end_ctx),
       .o_frame_skipped  (frame_skipped),
       .o_running        (running),
+      .o_abort_late     (abort_late),
       .o_sym_framed     (sym_framed),
       .o_sym_skipped    (sym_skipped),
       .o_sym_valid      (sym_valid),
@@ -279,6 +281,12 @@ module tb_ingest;
   int ack_ready_cycles = 0;
   int stat_acks = 0;
   longint frame_end_edge = -1;
+
+  // Port cycle of the beat that holds the first sample of the next frame, and
+  // an abort that came a cycle or more after it, which stops that frame only
+  // once it has started
+  longint start_port_edge = -1;
+  bit abort_deferred = 1'b0;
   bit ch0_took;
 
   // Entries must leave promptly: two symbols after a symbol was framed its
@@ -403,6 +411,8 @@ module tb_ingest;
   task automatic reset_model();
     model_state = M_IDLE;
     marker_pending = 1'b0;
+    start_port_edge = -1;
+    abort_deferred = 1'b0;
     frames.delete();
     framed.delete();
     announce_index = 0;
@@ -450,8 +460,8 @@ module tb_ingest;
       fail("frame start outside a run");
       return;
     end
-    if (!enable) fail("frame started while ENABLE was low");
-    if (abort) fail("frame started in the cycle of an abort");
+    if (!enable && !abort_deferred) fail("frame started while ENABLE was low");
+    if (abort && !abort_deferred) fail("frame started in the cycle of an abort");
     if (current_frame() >= 0) begin
       frame_t prev;
       prev = frames[current_frame()];
@@ -487,6 +497,15 @@ module tb_ingest;
     frames.push_back(fr);
     frames_in_run++;
     stat_frames++;
+    start_port_edge = -1;
+    if (abort_deferred) begin
+      abort_deferred = 1'b0;
+      frames[$].aborted = 1'b1;
+      model_state = M_IDLE;
+      marker_pending = 1'b0;
+      ack_owed = 1'b1;
+      ack_frames = frames.size();
+    end
   endtask
 
   task automatic observe_symbol(bit is_framed);
@@ -538,6 +557,11 @@ module tb_ingest;
     int fi;
     fi = current_frame();
     stat_aborts++;
+    if (model_state == M_RUN && start_port_edge >= 0 && cyc - start_port_edge >= 2) begin
+      abort_deferred = 1'b1;
+      return;
+    end
+    if (abort_deferred) return;
     if (model_state == M_RUN && fi >= 0) begin
       bit open;
       open = frames[fi].has_ctx ? !frames[fi].ended : (frames[fi].skipped < frames[fi].length);
@@ -701,6 +725,19 @@ module tb_ingest;
           accepted[ch]++;
         end
       end
+
+      // Beat that holds the first sample of the next frame
+      if (model_state == M_RUN && ch0_took && enable && !abort && start_port_edge < 0) begin
+        int fi;
+        longint first_sample;
+        fi = current_frame();
+        if (fi < 0) first_sample = run_first_sample;
+        else
+          first_sample = useful_start(frames[fi].first_sym + frames[fi].length) -
+              run_cp[(frames[fi].first_sym+frames[fi].length)%run_cp_count];
+        if (first_sample / 2 == accepted[0] - 1) start_port_edge = cyc;
+      end
+      if (!enable && !abort && !abort_deferred) start_port_edge = -1;
 
       // An acknowledgement in the cycle of a new abort answers the older one
       if (abort_ack) observe_ack();

@@ -532,7 +532,9 @@ task automatic test_abort_cases();
     fail("idle case: the last frame did not complete");
   clean_frame(5);
 
-  // The cycle in which the next frame would start
+  // The first sample of the next frame waits in the join register, so its
+  // beat came at least two cycles before the abort. The frame starts and is
+  // aborted at once, and the frame before completes.
   arm(7, FLEN_128);
   wait_symbol(0, 127);
   forever begin
@@ -556,7 +558,8 @@ task automatic test_abort_cases();
   #1;
   abort = 1'b0;
   drain();
-  if (frames_in_run != runs_before) fail("frame start case: a frame started on the abort");
+  if (frames_in_run != runs_before + 1 || !frames[$].aborted || frames[$].framed != 0)
+    fail("frame start case: the next frame was not started and aborted");
   if (frames[fi].aborted || frames[fi].announced != frames[fi].length)
     fail("frame start case: the frame before did not complete");
   clean_frame(11);
