@@ -240,8 +240,11 @@ so a skipped frame does not hold the mapper.
 
 Reference beats are accepted and discarded while ``ENABLE`` is clear, the
 framer is idle, and no framed symbol still waits for its reference, and also
-between ``ENABLE`` rising and the first ``TUSER``. So a reference that arrives
-late at the end of a run still pairs with its symbol, and stale frames sent
+between ``ENABLE`` rising and the first ``TUSER``. A framed symbol waits for
+its reference from its first useful sample until its transforms start, also in
+the cycles after the last sample of a run in which the framer is already
+idle. So a reference that arrives late at the end of a run still pairs with
+its symbol, and stale frames sent
 after an abort never pair with the next run. A reference older than the
 symbol the block needs is discarded. A received symbol whose reference can no
 longer arrive (the stream has moved on to a later symbol, or the packet was

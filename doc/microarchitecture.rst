@@ -97,6 +97,12 @@ queued behind it can pass it. An abort that arrives before the previous one
 is acknowledged moves the acknowledgement behind everything queued by then,
 and one acknowledgement covers both.
 
+The framer raises ``o_busy`` while any entry is on its way to
+``o_sym_valid``, in the event delay line, in the record store or offered. The
+reference divider keeps storing while the framer runs or is busy or the engine
+is busy, so the reference of the last symbol of a run is kept in the cycles
+after the framer has gone idle and before that symbol is offered.
+
 Control also uses the abort to start a new run cleanly. The reference divider
 empties its store and numbers reference frames from 0 when the enable rises,
 so no symbol of the previous run may ask for a reference after that. Control

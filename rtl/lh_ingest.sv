@@ -35,6 +35,7 @@ module lh_ingest
     output logic                   o_frame_skipped,
     output logic [RUN_FRAME_W-1:0] o_skip_frame,
     output logic                   o_running,
+    output logic                   o_busy,
     output logic                   o_abort_late,
     output logic                   o_sym_framed,
     output logic                   o_sym_skipped,
@@ -571,7 +572,8 @@ module lh_ingest
       .o_sym_valid  (o_sym_valid),
       .i_sym_ready  (i_sym_ready),
       .o_sym_info   (o_sym_info),
-      .o_abort_ack  (o_abort_ack)
+      .o_abort_ack  (o_abort_ack),
+      .o_busy       (o_busy)
   );
 
 `ifndef SYNTHESIS
@@ -637,6 +639,11 @@ module lh_ingest
   a_defer_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_defer_r |-> (state_r != ST_IDLE))
   else $error("lh_ingest: abort waits for a frame start while idle");
+
+  a_busy_after_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (last_useful && has_ctx) |=> (o_running || o_busy))
+  else $error("lh_ingest: last symbol of a run not covered by the busy flag");
 
   a_run_frame_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_open_r |-> (state_r == ST_RUN))

@@ -30,7 +30,8 @@ module lh_ingest_queue
     output logic         o_sym_valid,
     input  logic         i_sym_ready,
     output lh_sym_info_t o_sym_info,
-    output logic         o_abort_ack
+    output logic         o_abort_ack,
+    output logic         o_busy
 );
 
   localparam int COUNT_W = SYM_W + 1;
@@ -93,6 +94,16 @@ module lh_ingest_queue
   end
 
   assign event_out = delay_r[SHIFT_LAT-1];
+
+  // Anything on its way to an announcement
+  logic delay_busy;
+
+  always_comb begin
+    delay_busy = 1'b0;
+    for (int stage = 0; stage < SHIFT_LAT; stage++) begin
+      if (delay_r[stage].token || delay_r[stage].data || delay_r[stage].aborted) delay_busy = 1'b1;
+    end
+  end
 
   // Open run and output record
   logic open_valid_r;
@@ -250,6 +261,7 @@ module lh_ingest_queue
   assign head_abort  = !head_token && (cur_r.tail == TAIL_ABORT);
 
   assign o_sym_valid = cur_valid_r;
+  assign o_busy = delay_busy || open_valid_r || !fifo_empty || cur_valid_r;
 
   always_comb begin
     o_sym_info.tag.ctx   = cur_r.ctx;

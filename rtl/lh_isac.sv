@@ -106,6 +106,7 @@ module lh_isac
   lh_sym_info_t sym_info;
   logic abort_ack;
   logic abort_late;
+  logic ingest_busy;
   logic sb_rd_en;
   logic sb_rd_bank;
   logic [CH_W-1:0] sb_rd_ch;
@@ -282,7 +283,7 @@ module lh_isac
       .i_list_hdr_done_ctx(list_hdr_done_ctx),
       .i_list_overflow    (list_overflow),
       .i_list_overflow_ctx(list_overflow_ctx),
-      .i_busy             (xform_busy || ct_busy || doppler_busy || map_busy || list_busy),
+      .i_busy             (ingest_busy || xform_busy || ct_busy || doppler_busy || map_busy || list_busy),
       .i_axi_outstanding  (axi_outstanding),
       .o_coef_tbl_valid   (coef_tbl_valid),
       .o_coef_tbl_req     (coef_tbl_req),
@@ -321,6 +322,7 @@ module lh_isac
       .o_frame_skipped  (frame_skipped),
       .o_skip_frame     (skip_frame),
       .o_running        (framer_running),
+      .o_busy           (ingest_busy),
       .o_abort_late     (abort_late),
       .o_sym_framed     (sym_framed),
       .o_sym_skipped    (sym_skipped),
@@ -395,7 +397,7 @@ module lh_isac
       .i_ref_tuser     (i_ref_tuser),
       .i_enable        (enable),
       .i_abort         (abort),
-      .i_framer_running(framer_running || sym_valid || xform_busy),
+      .i_framer_running(framer_running || ingest_busy || xform_busy),
       .i_skip_valid    (frame_skipped),
       .i_skip_frame    (skip_frame),
       .i_tok_valid     (tok_valid),

@@ -65,6 +65,7 @@ module lh_ingest_bank_formal
       .o_frame_end_ctx  (frame_end_ctx),
       .o_frame_skipped  (frame_skipped),
       .o_running        (running),
+      .o_busy           (),
       .o_abort_late     (),
       .o_sym_framed     (sym_framed),
       .o_sym_skipped    (sym_skipped),

@@ -2386,6 +2386,7 @@ module tb_isac #(
       "top_axi_error_exports": test_axi_error_exports();
       "top_skip_after_drops": test_skip_after_drops();
       "top_reenable_pending": test_reenable_pending();
+      "top_enable_last_ref": test_enable_last_ref();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

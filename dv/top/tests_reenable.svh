@@ -74,3 +74,32 @@ task automatic test_reenable_pending();
   wait_frames_checked(DRAIN_LIMIT);
   check_counters(2 * M, 2, 0, 0);
 endtask
+
+// ENABLE is cleared during the frame, as every run does, and the reference of
+// the last symbol is held until channel 0 has accepted the frame's last
+// sample. Its packet then arrives while the framer has gone idle and the
+// symbol is still on its way to the transforms. The symbol was framed and
+// waits for its reference, so the packet must be kept and the frame is exact.
+task automatic test_enable_last_ref();
+  localparam int M = 128;
+  lh_scene scene;
+  longint last_sample;
+
+  start_block();
+  scene = standard_scene(45);
+  u_mapper_a.hold_from = M - 1;
+  u_mapper_a.hold = 1'b1;
+  fork
+    run_frames(scene, '{M}, '{0}, 1'b0, 1'b0);
+    begin
+      wait (frames.size() > 0 && frames[0].marker_cycle >= 0);
+      last_sample = first_useful_sample(scene, M - 1) + FFT_N - 1;
+      wait_sample(last_sample);
+      $display("cycle %0d: last sample accepted, last reference released", cycle);
+      u_mapper_a.hold = 1'b0;
+    end
+  join
+  u_mapper_a.hold_from = -1;
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(M, 0, 0, 0);
+endtask

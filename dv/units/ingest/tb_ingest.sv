@@ -28,6 +28,7 @@ module tb_ingest;
   logic [CTX_W-1:0] frame_end_ctx;
   logic frame_skipped;
   logic running;
+  logic busy;
   logic abort_late;
   logic sym_framed;
   logic sym_skipped;
@@ -63,6 +64,7 @@ module tb_ingest;
       .o_frame_end_ctx  (frame_end_ctx),
       .o_frame_skipped  (frame_skipped),
       .o_running        (running),
+      .o_busy           (busy),
       .o_abort_late     (abort_late),
       .o_sym_framed     (sym_framed),
       .o_sym_skipped    (sym_skipped),
@@ -804,6 +806,11 @@ module tb_ingest;
         ack_ready_cycles++;
       else ack_ready_cycles = 0;
       if (ack_ready_cycles == ACK_PROMPT) fail("abort acknowledgement held back");
+      // A framed symbol keeps the unit running or busy until it is announced,
+      // because the divider keeps its references only while one of them is set
+      if (total_announced < total_framed && !running && !busy)
+        fail($sformatf("%0d framed symbols wait with the framer neither running nor busy",
+                       total_framed - total_announced));
       if (!sym_valid && total_announced < total_framed - 2) idle_with_backlog++;
       else idle_with_backlog = 0;
       if (idle_with_backlog == 4) fail("finished symbols held back while nothing was offered");
