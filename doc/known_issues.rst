@@ -71,10 +71,13 @@ Open points
   with room, a read request in the first, an offered beat of the oldest burst
   at once, and whatever a slice holds is on the bus. No end-to-end time bound
   is stated, because that needs a bound on the slave's latency.
-* An ``ABORT`` written one cycle after the beat that starts a frame can still
-  stop that frame from starting, because the framer judges the start at its
-  first sample rather than at the port cycle. The specification names only
-  the cycle of the frame start.
+* Which frame an ``ABORT`` around a frame start stops is now judged at the
+  port (interface.rst, Abort, errors and reset), and the framer holds back an
+  abort that comes after the beat holding the frame's first sample until the
+  frame has started. The ingest unit tests pass on this rule, but the new
+  top-level test ``top_abort_start_window`` (an ``ABORT`` in each cycle from
+  two before to two after that beat) has not yet completed a run, because the
+  top-level testbench could not be built and run in the time available.
 * The proof of the frequency buffer's ownership assumes that the scheduler
   starts a symbol only after all four channels are released. The buffer does
   not check this itself.
@@ -82,8 +85,10 @@ Open points
   pending" at the top level, so its name says less than it carries.
 * The top-level testbench and the gap tests each keep a watch of the marker
   beat on the receive ports, written twice.
-* After ``ENABLE`` is cleared during the last frame, the divider counts as
-  idle for about six cycles after the frame end while the last symbol is
-  still in the framer's event pipeline. A reference packet that arrives in
-  those cycles is discarded and that symbol is dropped and counted. This was
-  found by reading and has no test.
+* After ``ENABLE`` is cleared during the last frame, the divider counted as
+  idle for about six cycles after the frame end while the last symbol was
+  still in the framer's event pipeline, and discarded a reference packet that
+  arrived then. The framer's busy flag now covers those cycles, and the
+  ingest unit tests check it on every framed symbol. The top-level test
+  ``top_enable_last_ref``, which delivers the last reference in that window,
+  has not yet completed a run, neither on the old nor on the new RTL.
