@@ -49,6 +49,17 @@ it. An abort after that cycle lets the frame finish on the samples already in
 the block and only stops the next frame from starting, so control flags a
 frame ``ABORTED`` only when the abort comes before its end.
 
+The framer also notes the cycle in which channel 0 accepts the beat that holds
+the first sample of the next frame. An abort that reaches it two or more
+cycles after that beat (a ``CTRL`` write one cycle or more after it, since
+control registers the write) is held back: the framer runs on without the
+enable until that sample arrives and the frame has started, and then aborts
+the frame and pulses ``o_abort_late``. Control passes that pulse to the
+contexts as an abort, so the started frame is flagged ``ABORTED`` whatever
+the skew FIFOs held at the time of the write. The scheduler has already seen
+the written abort and drops symbols from then on until the acknowledgement,
+which follows the late abort entry.
+
 A context is released when the last header of its frame has its B response
 (``i_map_hdr_done`` and, with ``CFAR_EN``, ``i_list_hdr_done``). Per-context
 flags (aborted, AXI error, overflow) and the dropped-symbol count are kept
@@ -85,6 +96,12 @@ own event and then counts down the records stored ahead of it, so nothing
 queued behind it can pass it. An abort that arrives before the previous one
 is acknowledged moves the acknowledgement behind everything queued by then,
 and one acknowledgement covers both.
+
+The framer raises ``o_busy`` while any entry is on its way to
+``o_sym_valid``, in the event delay line, in the record store or offered. The
+reference divider keeps storing while the framer runs or is busy or the engine
+is busy, so the reference of the last symbol of a run is kept in the cycles
+after the framer has gone idle and before that symbol is offered.
 
 Control also uses the abort to start a new run cleanly. The reference divider
 empties its store and numbers reference frames from 0 when the enable rises,
@@ -230,7 +247,8 @@ Detections leave the core in raster order through a short FIFO. The list
 writer counts them, writes the first ``DET_CAP`` as entries in bursts that end
 on a 256-byte line (so none crosses 4 KB), flushes a short burst when the
 frame's detections end or the cap is reached, and converts the two sums to
-binary32 with the Doppler engine's float converter. Every handshake with the
+binary32 with the shared float converter ``lh_float``, the one the Doppler
+engine uses for map cells. Every handshake with the
 core is qualified by the core's clock enable, so a transfer is seen by both
 sides or by neither. The core raises ``o_pending`` while it has work that
 needs clock edges without new input, and the unit's gate request is that, or

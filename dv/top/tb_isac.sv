@@ -2379,12 +2379,14 @@ module tb_isac #(
       "top_zero_scale_blank": test_zero_scale_blank();
       "top_abort_idle": test_abort_idle();
       "top_abort_start": test_abort_start();
+      "top_abort_start_window": test_abort_start_window();
       "top_abort_bank": test_abort_bank();
       "top_abort_tokens": test_abort_tokens();
       "top_axi_error_tiles": test_axi_error_tiles();
       "top_axi_error_exports": test_axi_error_exports();
       "top_skip_after_drops": test_skip_after_drops();
       "top_reenable_pending": test_reenable_pending();
+      "top_enable_last_ref": test_enable_last_ref();
       default: begin
         bit found;
         run_cfar_test(test_label, found);
