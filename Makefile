@@ -47,24 +47,27 @@ ifeq ($(COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
 endif
 
-.PHONY: all ci lint elab test coverage coverage-report formal mutants synth clean pnr $(addprefix run-,$(TESTS))
+.PHONY: all ci lint elab test test-times coverage coverage-report formal mutants synth clean pnr $(addprefix run-,$(TESTS))
 
 all: lint elab test
 
 # What CI runs. The proofs run beside the suite, and the mutation runs come
 # last so that their builds find the suite's objects in the compiler cache.
-# The coverage report is run after the suite and printed, but does not decide
-# the result until a full run has shown every cover point hit (see the known
-# issues).
-ci: lint elab
+# The coverage report reads the suite's own data, so the suite runs once.
+# Each step leaves its wall and CPU time (seconds) in $(BUILD)/<step>.time.
+ci:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 & formal_pid=$$!; \
-	  $(MAKE) --no-print-directory test; test_rc=$$?; \
-	  $(MAKE) --no-print-directory coverage-report; coverage_rc=$$?; \
-	  $(MAKE) --no-print-directory mutants; mutants_rc=$$?; \
+	@TIMEFORMAT="%R %U %S"; exec 3>&2; \
+	  { time $(MAKE) --no-print-directory lint elab 2>&3; } 2> $(BUILD)/lint.time || exit 1; \
+	  { time $(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1; } 2> $(BUILD)/formal.time & formal_pid=$$!; \
+	  { time $(MAKE) --no-print-directory test 2>&3; } 2> $(BUILD)/test.time; test_rc=$$?; \
+	  { time $(MAKE) --no-print-directory coverage-report 2>&3; } 2> $(BUILD)/coverage.time; coverage_rc=$$?; \
+	  { time $(MAKE) --no-print-directory mutants 2>&3; } 2> $(BUILD)/mutants.time; mutants_rc=$$?; \
 	  wait $$formal_pid; formal_rc=$$?; cat $(BUILD)/formal.log; \
-	  echo "ci: test $$test_rc, coverage $$coverage_rc (not counted), mutants $$mutants_rc, formal $$formal_rc"; \
-	  [ $$test_rc = 0 ] && [ $$mutants_rc = 0 ] && [ $$formal_rc = 0 ]
+	  for step in lint test formal coverage mutants; do tail -1 $(BUILD)/$$step.time | awk -v step=$$step \
+	    '{printf "ci: %-8s %6.1f min wall %6.1f min CPU\n", step, $$1 / 60, ($$2 + $$3) / 60}'; done; \
+	  echo "ci: test $$test_rc, coverage $$coverage_rc, mutants $$mutants_rc, formal $$formal_rc"; \
+	  [ $$test_rc = 0 ] && [ $$coverage_rc = 0 ] && [ $$mutants_rc = 0 ] && [ $$formal_rc = 0 ]
 
 lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILDS)))
 
@@ -99,18 +102,19 @@ define BUILD_template
 $(BUILD)/sim/$(1)/V$(1): $$(SIM_DEPS)
 	@mkdir -p $$(dir $$@)
 	@echo "build $(1)"
-	@$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $$($(1)_FLAGS) $$($(1)_SRC) --top-module $$(or $$($(1)_MODULE),$(1)) \
-	  -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1 || (tail -40 $$(dir $$@)build.log; exit 1)
+	@TIMEFORMAT="%R %U %S"; { time $$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $$($(1)_FLAGS) $$($(1)_SRC) \
+	  --top-module $$(or $$($(1)_MODULE),$(1)) -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1; } \
+	  2> $$(dir $$@)build.time || (tail -40 $$(dir $$@)build.log; exit 1)
 endef
 $(foreach top,$(TOPS),$(eval $(call BUILD_template,$(top))))
 
 define RUN_template
 run-$(1): $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP)
 	@mkdir -p $(BUILD)/results
-	@timeout $$(or $$($(1)_TIMEOUT),900) $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP) \
+	@TIMEFORMAT="%R %U %S"; { time timeout $$(or $$($(1)_TIMEOUT),900) $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP) \
 	  +verilator+rand+reset+2 +verilator+seed+$$(or $$($(1)_SEED),$(SEED)) +outdir=$(BUILD)/results $$($(1)_ARGS) \
 	  $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(BUILD)/results/$(1).dat) \
-	  > $(BUILD)/results/$(1).log 2>&1; echo $$$$? > $(BUILD)/results/$(1).rc
+	  > $(BUILD)/results/$(1).log 2>&1; } 2> $(BUILD)/results/$(1).time; echo $$$$? > $(BUILD)/results/$(1).rc
 	@if [ -n "$$($(1)_POST)" ] && [ "$$$$(cat $(BUILD)/results/$(1).rc)" = 0 ]; then \
 	  $$($(1)_POST) >> $(BUILD)/results/$(1).log 2>&1; echo $$$$? > $(BUILD)/results/$(1).rc; fi
 	@if [ "$$$$(cat $(BUILD)/results/$(1).rc)" = 0 ] && grep -q '^TEST PASSED' $(BUILD)/results/$(1).log \
@@ -132,7 +136,17 @@ test:
 	  elif [ -n "$$(grep -s "^$$t " dv/known_fails.txt)" ]; then known=$$((known+1)); echo "known failure: $$t"; \
 	  else fail=$$((fail+1)); echo "failed: $$t"; fi; done; \
 	echo "$$known known failures listed in doc/known_issues.rst"; \
-	echo "$$pass passed, $$fail failed"; [ $$fail = 0 ]
+	echo "$$pass passed, $$fail failed"; $(MAKE) --no-print-directory test-times; [ $$fail = 0 ]
+
+# CPU time (user and system) of the builds and runs of the last make test,
+# the largest first. A build that was up to date shows its last figure.
+test-times:
+	@for file in $(BUILD)/sim/*/build.time $(BUILD)/results/*.time; do [ -f $$file ] && \
+	  tail -1 $$file | awk -v name=$$(basename $$(dirname $$file))/$$(basename $$file .time) \
+	    'NF == 3 {print $$2 + $$3, $$1, name}'; done > $(BUILD)/times.txt; true
+	@sort -g -r $(BUILD)/times.txt | head -20 | awk '{printf "  %8.1f s CPU %8.1f s wall  %s\n", $$1, $$2, $$3}'
+	@awk '{if ($$3 ~ /\/build$$/) builds += $$1; else runs += $$1} \
+	  END {printf "CPU time of the suite: builds %.1f min, runs %.1f min\n", builds / 60, runs / 60}' $(BUILD)/times.txt
 
 # Coverage of rtl/ over the whole suite: lines and branches against the
 # target, less the entries of dv/coverage_exclusions.txt, and the test plan's
@@ -229,9 +243,11 @@ $(BUILD)/formal/%.result: dv/formal/%.sby $(FORMAL_DEPS)
 clean:
 	rm -rf $(BUILD)
 
-# Mutation runs: every row of dv/mutants.tsv against its test
+# Mutation runs: every row of dv/mutants.tsv against its test, or the rows
+# named in MUTANTS
+MUTANTS ?=
 mutants:
-	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/scripts/run_mutants.sh
+	BUILD=$(BUILD) JOBS=$(JOBS) MUTANTS="$(MUTANTS)" bash dv/scripts/run_mutants.sh
 
 print-top-%:
 	@echo $($*_TOP)

@@ -37,10 +37,13 @@ run_one() {
   fi
   local top
   top=$(make -C "$dir" -s BUILD=build print-top-"$test")
-  if ! make -C "$dir" --no-print-directory BUILD=build JOBS=2 "build/sim/$top/V$top" > "$dir/build.out" 2>&1; then
+  local TIMEFORMAT="%R %U %S" status=0
+  { time make -C "$dir" --no-print-directory BUILD=build JOBS=2 "build/sim/$top/V$top" > "$dir/build.out" 2>&1; } \
+    2> "$dir/build.time" || status=$?
+  if [ "$status" != 0 ]; then
     echo "$id nobuild"; return
   fi
-  make -C "$dir" --no-print-directory BUILD=build JOBS=2 "run-$test" > "$dir/run.out" 2>&1
+  { time make -C "$dir" --no-print-directory BUILD=build JOBS=2 "run-$test" > "$dir/run.out" 2>&1; } 2> "$dir/run.time"
   # A wall-clock time-out is no kill; the testbench watchdog is
   if [ "$(cat "$dir/build/results/$test.rc" 2>/dev/null)" = 124 ]; then
     echo "$id timeout"
@@ -53,7 +56,10 @@ run_one() {
 export -f run_one
 export work
 
-tail -n +2 "$table" | awk -F'\t' '{print $1"\t"$3"\t"$5"\t"$6"\t"$7}' |
+# MUTANTS="M001 M016" runs only those rows, with the verdict on them alone
+tail -n +2 "$table" | awk -F'\t' -v only="${MUTANTS:-}" \
+  'BEGIN {n = split(only, ids, " "); for (i = 1; i <= n; i++) pick[ids[i]] = 1}
+   n == 0 || ($1 in pick) {print $1"\t"$3"\t"$5"\t"$6"\t"$7}' |
   while IFS=$'\t' read -r id file old new test; do
     printf '%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$old" "$new" "$test"
   done | xargs -0 -n 5 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$work/summary.txt"
@@ -70,5 +76,13 @@ other=$(grep -c -E ' (gone|nobuild)$' "$work/summary.txt")
 timeouts=$(grep -c ' timeout$' "$work/summary.txt")
 equivalent=$(grep -c ' equivalent$' "$work/summary.txt")
 unproved=$(grep -c ' unproved$' "$work/summary.txt")
+# CPU time of the builds and runs, the largest first
+for id_dir in "$work"/M*; do
+  [ -f "$id_dir/run.time" ] || continue
+  awk -v id="$(basename "$id_dir")" 'FNR == 1 && NR == 1 {build = $2 + $3} FNR == 1 && NR == 2 {run = $2 + $3}
+    END {printf "%s %.1f %.1f\n", id, build, run}' "$id_dir/build.time" "$id_dir/run.time"
+done | sort -k2,2 -g -r > "$work/times.txt"
+awk '{build += $2; run += $3} END {printf "mutants CPU time: builds %.1f min, runs %.1f min\n", build / 60, run / 60}' \
+  "$work/times.txt"
 echo "mutants: $killed killed, $equivalent proved equivalent, $(echo $survived | wc -w) survived ($unwaived not waived), $unproved unproved, $timeouts timed out, $other gone or not building"
 [ "$unwaived" = 0 ] && [ "$timeouts" = 0 ] && [ "$unproved" = 0 ]
