@@ -27,6 +27,6 @@ GATE_TB_SRC = dv/gate/asap7_seq_models.sv $(GATE_RAMS) rtl/lh_pkg.sv $(GATE_FLAT
   $(filter-out -f rtl/lh_isac.f dv/formal/%_props_bind.sv dv/cover/lh_isac_cover.sv,$(tb_isac_SRC))
 # The C++ is compiled in 16 groups because each of the four default groups
 # grew past 3 GB in the compiler.
-GATE_VERILATOR_FLAGS := --main --exe --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+GATE_VERILATOR_FLAGS := --main --exe --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
   --output-groups 16 --x-initial unique --x-assign unique -Irtl -Idv/models -DLH_GATE
 GATE_TIMEOUT ?= 36000

@@ -486,8 +486,15 @@ module tb_isac #(
   int row_writes = 0;
   int tile_reads = 0;
 
+  // Every task of this testbench and its test files carries the no_inline_task
+  // pragma, and a new one should too. Verilator otherwise inlines tasks at each
+  // call, which made the test selection one coroutine of 150,000 lines of C++
+  // that took most of the build time. The tasks then reference module
+  // variables from a function of their own, which Verilator reports as IMPURE.
+  // The build turns that warning off (dv/top/test.mk).
+
   // Register access
-  task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, bit expect_error = 0);
+  task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, bit expect_error = 0);  /*verilator no_inline_task*/
     logic slverr;
     u_apb.write(addr, data, slverr);
     if (slverr != expect_error)
@@ -495,13 +502,13 @@ module tb_isac #(
            "APB write %h = %h: PSLVERR %0b, expected %0b", addr, data, slverr, expect_error));
   endtask
 
-  task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);
+  task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] data);  /*verilator no_inline_task*/
     logic slverr;
     u_apb.read(addr, data, slverr);
     if (slverr) fail($sformatf("APB read %h: PSLVERR", addr));
   endtask
 
-  task automatic reg_read64(logic [APB_ADDR_W-1:0] addr, output longint value);
+  task automatic reg_read64(logic [APB_ADDR_W-1:0] addr, output longint value);  /*verilator no_inline_task*/
     logic [31:0] low;
     logic [31:0] high;
     reg_read(addr, low);
@@ -527,13 +534,13 @@ module tb_isac #(
     end
   end
 
-  task automatic pause_poller();
+  task automatic pause_poller();  /*verilator no_inline_task*/
     poll_enable = 1'b0;
     while (poll_busy) @(posedge clk);
   endtask
 
   // Wait for a fresh STATUS with the bits under mask equal to value
-  task automatic wait_status(logic [31:0] mask, logic [31:0] value, longint limit, string what);
+  task automatic wait_status(logic [31:0] mask, logic [31:0] value, longint limit, string what);  /*verilator no_inline_task*/
     longint since;
     since = cycle;
     poll_enable = 1'b1;
@@ -1028,7 +1035,7 @@ module tb_isac #(
   endfunction
 
   // Compare the map in memory with the model
-  task automatic check_map(frame_rec f, int ctx);
+  task automatic check_map(frame_rec f, int ctx);  /*verilator no_inline_task*/
     lh_tlm dut_map;
     logic [ADDR_W-1:0] row_base;
     logic [127:0] word;
@@ -1238,7 +1245,7 @@ module tb_isac #(
   // frame model on their own, and every word must match. Without it the model
   // runs on the frame model's cells, positions must match and values must lie
   // within the map error bound.
-  task automatic check_list(frame_rec f);
+  task automatic check_list(frame_rec f);  /*verilator no_inline_task*/
     lh_cfar_model::det_t expected[$];
     lh_cfar_model::det_t from_model[$];
     logic [31:0] cells[];
@@ -1362,7 +1369,7 @@ module tb_isac #(
   endtask
 
   // Final headers, in the order they are acknowledged
-  task automatic map_header_arrived(frame_rec f, header_event event_data);
+  task automatic map_header_arrived(frame_rec f, header_event event_data);  /*verilator no_inline_task*/
     int seq;
     seq = f.seq;
     if (f.map_done) fail($sformatf("frame %0d: second final map header", seq));
@@ -1425,7 +1432,7 @@ module tb_isac #(
   endfunction
 
   // Latency from the last accepted sample to the last header response
-  task automatic check_latency(frame_rec f);
+  task automatic check_latency(frame_rec f);  /*verilator no_inline_task*/
     logic [31:0] latency;
     longint measured;
     longint spread;
@@ -1549,7 +1556,7 @@ module tb_isac #(
   endfunction
 
   // Coefficient and window bank 0 through the table ports
-  task automatic write_tables();
+  task automatic write_tables();  /*verilator no_inline_task*/
     reg_write(REG_COEF_ADDR, 32'h0);
     for (int k = 0; k < FFT_N; k++) reg_write(REG_COEF_DATA, 32'(model_coef[k]));
     reg_write(REG_WIN_ADDR, 32'h0);
@@ -1581,14 +1588,14 @@ module tb_isac #(
     return (5 * (scene.symbol_start(first + count) - scene.symbol_start(first))) / 2;
   endfunction
 
-  task automatic reset_block(int cycles);
+  task automatic reset_block(int cycles);  /*verilator no_inline_task*/
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
   endtask
 
-  task automatic program_bases();
+  task automatic program_bases();  /*verilator no_inline_task*/
     reg_write(REG_CT_BASE_LO, CT_BASE[31:0]);
     reg_write(REG_CT_BASE_HI, 32'(CT_BASE[39:32]));
     reg_write(REG_MAP_BASE_LO, MAP_BASE[31:0]);
@@ -1599,7 +1606,7 @@ module tb_isac #(
   endtask
 
   // Detector settings of the next commit
-  task automatic write_detector(lh_cfar_cfg_t cfg);
+  task automatic write_detector(lh_cfar_cfg_t cfg);  /*verilator no_inline_task*/
     if (!CFAR_EN) return;
     reg_write(REG_CFAR_CFG,
               32'(cfg.os_mode) << CCFG_MODE | 32'(cfg.k) << CCFG_K_LSB |
@@ -1610,7 +1617,7 @@ module tb_isac #(
     reg_write(REG_DET_CAP, 32'(cfg.det_cap));
   endtask
 
-  task automatic read_load(output longint cycles, output longint xform, output longint doppler);
+  task automatic read_load(output longint cycles, output longint xform, output longint doppler);  /*verilator no_inline_task*/
     reg_read64(REG_CYCLES_LO, cycles);
     reg_read64(REG_XFORM_EN_LO, xform);
     reg_read64(REG_DOPPLER_EN_LO, doppler);
@@ -1620,7 +1627,7 @@ module tb_isac #(
   // is committed while the one before it runs, and ENABLE is cleared once the
   // last frame has started.
   task automatic run_frames(lh_scene scene, int lengths[$], int range_starts[$], bit dump,
-                            bit second_mapper, int lead_cycles = 0, bit probe_refusals = 0);
+                            bit second_mapper, int lead_cycles = 0, bit probe_refusals = 0);  /*verilator no_inline_task*/
     lh_radio_synth synth;
     frame_rec planned[$];
     lh_cfar_cfg_t run_cfar[$];
@@ -1730,7 +1737,7 @@ module tb_isac #(
   endtask
 
   // Run settings and bases are refused while in use and keep their values
-  task automatic check_refusals(lh_scene scene);
+  task automatic check_refusals(lh_scene scene);  /*verilator no_inline_task*/
     logic [31:0] value;
     reg_write(REG_CT_BASE_LO, 32'h0004_0000, 1'b1);
     reg_write(REG_MAP_BASE_HI, 32'h0000_0007, 1'b1);
@@ -1752,7 +1759,7 @@ module tb_isac #(
     if (value != 32'(CP_LONG)) fail($sformatf("CP_TABLE0 %0d after a refused write", value));
   endtask
 
-  task automatic wait_frames_checked(longint limit);
+  task automatic wait_frames_checked(longint limit);  /*verilator no_inline_task*/
     longint since;
     bit pending;
     since = cycle;
@@ -1771,7 +1778,7 @@ module tb_isac #(
   endtask
 
   // Counters once the block is idle; a negative expectation is not checked
-  task automatic check_counters(int framed, int dropped, int skipped, int ref_errors);
+  task automatic check_counters(int framed, int dropped, int skipped, int ref_errors);  /*verilator no_inline_task*/
     logic [31:0] value[6];
     logic [31:0] seq;
     logic [APB_ADDR_W-1:0] addr[6] = '{
@@ -1822,7 +1829,7 @@ module tb_isac #(
     end
   endtask
 
-  task automatic check_irq();
+  task automatic check_irq();  /*verilator no_inline_task*/
     logic [31:0] status;
     reg_read(REG_IRQ_STATUS, status);
     if (!status[IRQ_FRAME_DONE] || !status[IRQ_MAP_DONE] || !irq)
@@ -1833,7 +1840,7 @@ module tb_isac #(
     if (status != 0 || irq) fail($sformatf("IRQ_STATUS %h, o_irq %0b after clearing", status, irq));
   endtask
 
-  task automatic report_load(bit full_rate);
+  task automatic report_load(bit full_rate);  /*verilator no_inline_task*/
     longint cycles;
     longint xform;
     longint doppler;
@@ -1852,7 +1859,7 @@ module tb_isac #(
       fail($sformatf("Doppler engine enabled %.4f of the frame time", doppler_fraction));
   endtask
 
-  task automatic start_block();
+  task automatic start_block();  /*verilator no_inline_task*/
     u_radio.gap_percent = 20;
     u_radio.skew = '{0, 3, 7, 1};
     u_mapper_a.stall_percent = 20;
@@ -1863,7 +1870,7 @@ module tb_isac #(
   endtask
 
   // Tests
-  task automatic test_scene(int num_symbols, int num_frames);
+  task automatic test_scene(int num_symbols, int num_frames);  /*verilator no_inline_task*/
     int lengths[$];
     int starts[$];
     longint sim_start;
@@ -1891,7 +1898,7 @@ module tb_isac #(
   endtask
 
   // 512, 128 and 512 symbols, with a different first range bin in the middle
-  task automatic test_flen_change();
+  task automatic test_flen_change();  /*verilator no_inline_task*/
     start_block();
     run_frames(standard_scene(3), '{512, 128, 512}, '{0, 2, 1}, 1'b0, 1'b0);
     wait_frames_checked(DRAIN_LIMIT);
@@ -1904,7 +1911,7 @@ module tb_isac #(
 
   // Reset with a write burst half sent, then a transfer on every port in the
   // first cycle after reset, then a clean frame
-  task automatic test_reset();
+  task automatic test_reset();  /*verilator no_inline_task*/
     lh_scene scene;
     logic [31:0] id;
     logic id_error;
@@ -2001,7 +2008,7 @@ module tb_isac #(
   endtask
 
   // Abort in mid-frame with the mapper still sending, then a new run
-  task automatic test_abort();
+  task automatic test_abort();  /*verilator no_inline_task*/
     lh_scene scene;
     frame_rec aborted;
     logic [31:0] value;
@@ -2057,7 +2064,7 @@ module tb_isac #(
 
   // Reference three symbols late and stalled: the symbols that the buffering
   // rules drop are counted and left out of the map, and nothing hangs
-  task automatic test_late_ref();
+  task automatic test_late_ref();  /*verilator no_inline_task*/
     lh_scene scene;
     logic [31:0] dropped;
     logic [31:0] status;
@@ -2084,7 +2091,7 @@ module tb_isac #(
 
   // A tile write of the first frame gets SLVERR, and the range is cleared once
   // it has answered, so the second frame is clean
-  task automatic test_axi_error();
+  task automatic test_axi_error();  /*verilator no_inline_task*/
     start_block();
     for (int k = 0; k < NUM_CTX; k++)
       u_mem.add_error_range(64'(CT_BASE + 40'(k) * CT_CTX_STRIDE + 40'h2000),
@@ -2106,7 +2113,7 @@ module tb_isac #(
 
   // Guard bands, DC and reserved bins masked by the coefficient table, on a
   // reference that mixes QPSK DMRS with data of every order
-  task automatic test_masked();
+  task automatic test_masked();  /*verilator no_inline_task*/
     lh_scene scene;
     scene = new(13);
     scene.add_standard_targets();
@@ -2138,7 +2145,7 @@ module tb_isac #(
 
   // Static clutter with window, coefficients and clutter removal: the moving
   // targets stay and the stationary one vanishes
-  task automatic test_clutter();
+  task automatic test_clutter();  /*verilator no_inline_task*/
     lh_scene scene;
     scene = new(15);
     scene.add_standard_targets();
@@ -2208,7 +2215,7 @@ module tb_isac #(
   // Every fourth symbol blank with clutter removal on. A blank symbol left in
   // the clutter mean would leave a residue on the other symbols of the
   // stationary row, which shows as ghosts at Doppler bins M/4, M/2 and 3M/4.
-  task automatic test_blank_clutter();
+  task automatic test_blank_clutter();  /*verilator no_inline_task*/
     localparam int M = 128;
     localparam real GHOST_MARGIN_DB = 10.0;
     lh_scene scene;
@@ -2310,7 +2317,7 @@ module tb_isac #(
 
   // A near reflector that clips the receive samples. Its range sidelobes bury
   // the 10 m target, so the reflector itself is checked instead.
-  task automatic test_near();
+  task automatic test_near();  /*verilator no_inline_task*/
     lh_scene scene;
     scene = new(17);
     scene.add_standard_targets();
@@ -2327,7 +2334,7 @@ module tb_isac #(
 
   // A short reference packet drops its symbol, a bad level masks one bin, and
   // each counts once in REF_ERRORS
-  task automatic test_bad_ref();
+  task automatic test_bad_ref();  /*verilator no_inline_task*/
     start_block();
     u_mapper_a.short_symbols = '{20, 97};
     u_mapper_a.bad_level_symbols = '{33};

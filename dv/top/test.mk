@@ -3,12 +3,13 @@ tb_isac_SRC := -f rtl/lh_isac.f -Idv/top dv/models/lh_dv_pkg.sv dv/models/lh_rad
   dv/models/lh_mapper.sv dv/models/lh_apb_host.sv dv/models/lh_axi_mem.sv \
   dv/top/lh_isac_invariants.sv dv/formal/lh_ctrl_ctx_props_bind.sv dv/formal/lh_ingest_props_bind.sv \
   dv/formal/lh_ctdma_props_bind.sv dv/formal/lh_axi_mst_props_bind.sv dv/top/tb_isac.sv
+tb_isac_FLAGS := -Wno-IMPURE
 tb_isac_cfar0_SRC := $(tb_isac_SRC)
 tb_isac_cfar0_MODULE := tb_isac
-tb_isac_cfar0_FLAGS := -GCFAR_EN=0
+tb_isac_cfar0_FLAGS := $(tb_isac_FLAGS) -GCFAR_EN=0
 tb_isac_nomap_SRC := $(tb_isac_SRC)
 tb_isac_nomap_MODULE := tb_isac
-tb_isac_nomap_FLAGS := -GMAP_EXPORT_EN=0
+tb_isac_nomap_FLAGS := $(tb_isac_FLAGS) -GMAP_EXPORT_EN=0
 
 TOP_TESTS := top_scene_m128 top_scene_m512 top_flen_change top_reset top_abort top_late_ref \
   top_axi_error top_masked top_clutter top_near top_bad_ref top_blank_clutter

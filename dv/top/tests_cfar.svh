@@ -87,7 +87,7 @@ function automatic void check_scene_targets(frame_rec f);
          ));
 endfunction
 
-task automatic test_cfar_scene(int num_symbols, bit os_mode, int unsigned seed);
+task automatic test_cfar_scene(int num_symbols, bit os_mode, int unsigned seed);  /*verilator no_inline_task*/
   start_block();
   model_cfar = scene_settings(num_symbols, os_mode);
   model_list_vs_tlm = 1'b1;
@@ -100,7 +100,7 @@ endtask
 
 // Every nonzero peak passes with both scales at zero, which overflows a
 // small cap in the first rows
-task automatic test_cfar_cap();
+task automatic test_cfar_cap();  /*verilator no_inline_task*/
   localparam int CAP = 40;
   logic [31:0] status;
 
@@ -135,7 +135,7 @@ endtask
 
 // Two frames of 512 symbols back to back at the full input rate, memory
 // with random latency and backpressure
-task automatic test_latency_m512();
+task automatic test_latency_m512();  /*verilator no_inline_task*/
   real largest_ms;
   start_block();
   u_radio.gap_percent = 0;
@@ -160,7 +160,7 @@ task automatic test_latency_m512();
 endtask
 
 // The build without the map export writes lists and no map
-task automatic test_nomap_scene();
+task automatic test_nomap_scene();  /*verilator no_inline_task*/
   if (MAP_EXPORT_EN || !CFAR_EN) begin
     fail("top_nomap_scene needs the build without the map export");
     return;
@@ -170,7 +170,7 @@ task automatic test_nomap_scene();
 endtask
 
 // The build without the detector writes maps and no list
-task automatic test_cfar0_scene();
+task automatic test_cfar0_scene();  /*verilator no_inline_task*/
   if (CFAR_EN || !MAP_EXPORT_EN) begin
     fail("top_cfar0_scene needs the build without the detector");
     return;
@@ -183,7 +183,7 @@ task automatic test_cfar0_scene();
   if (row_writes == 0) fail("no map row written");
 endtask
 
-task automatic run_cfar_test(string name, output bit found);
+task automatic run_cfar_test(string name, output bit found);  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "top_cfar_ca_m128": test_cfar_scene(128, 1'b0, 1);

@@ -182,7 +182,7 @@ initial begin
   end
 end
 
-task automatic start_error_test();
+task automatic start_error_test();  /*verilator no_inline_task*/
   start_block();
   reg_write(REG_IRQ_ENABLE, 32'h1 << IRQ_AXI_ERROR);
   error_watch = 1'b1;
@@ -190,7 +190,7 @@ endtask
 
 // Every range was answered once, by the frame it was armed for, nothing is
 // left outstanding, and the clean frames raised no error
-task automatic finish_error_test();
+task automatic finish_error_test();  /*verilator no_inline_task*/
   logic [31:0] value;
   frame_rec f;
   while (error_hits_reported != error_hits) @(posedge clk);
@@ -299,7 +299,7 @@ endfunction
 
 // A read error for frame seq, armed once the frame before has finished and
 // before this frame's last sample, which every read of the frame waits for
-task automatic arm_read_error(int seq, int pair, logic [1:0] resp, string name);
+task automatic arm_read_error(int seq, int pair, logic [1:0] resp, string name);  /*verilator no_inline_task*/
   frame_rec previous;
   frame_rec f;
   int changed;
@@ -320,7 +320,7 @@ endtask
 // A tile write of frame 0 answers DECERR, and one read beat range of frames 1
 // and 2 answers SLVERR and DECERR. Frame 0 ends with headers only, frames 1
 // and 2 have their maps with the failed beats as zero, and frame 3 is clean.
-task automatic test_axi_error_tiles();
+task automatic test_axi_error_tiles();  /*verilator no_inline_task*/
   localparam int M = 128;
   lh_scene scene;
   frame_rec first;
@@ -366,7 +366,7 @@ endtask
 // DECERR, the opening map header of frame 1 DECERR and its opening list
 // header SLVERR. Both frames run to their final headers with AXI_ERROR, their
 // maps and lists complete, and frame 2 is clean.
-task automatic test_axi_error_exports();
+task automatic test_axi_error_exports();  /*verilator no_inline_task*/
   localparam int M = 128;
   lh_scene scene;
   frame_rec f;
@@ -433,7 +433,7 @@ end
 // store, and frame 3 is skipped. The store must discard the references of
 // both, so the mapper is not held once frame 2's symbols have been used, and
 // frame 4 drops nothing and has an exact map.
-task automatic test_skip_after_drops();
+task automatic test_skip_after_drops();  /*verilator no_inline_task*/
   localparam int M = 128;
   localparam int SKIPPED = 3;
   localparam int LAST = SKIPPED * M - 1;

@@ -70,7 +70,7 @@ function automatic longint first_useful_sample(lh_scene scene, int symbol);
       longint'(scene.cp_length(symbol));
 endfunction
 
-task automatic wait_sample(longint sample);
+task automatic wait_sample(longint sample);  /*verilator no_inline_task*/
   while (longint'(joined_cycle.size()) <= sample / 2) @(posedge clk);
 endtask
 
@@ -167,7 +167,7 @@ localparam longint LATE_STALL_CAP = 32;
 localparam longint LATENCY_ALLOWANCE = 32;
 localparam longint LATE_REF_MAX = LATE_REF_LIMIT - LATE_STALL_CAP - LATENCY_ALLOWANCE;
 
-task automatic test_late_ref_max();
+task automatic test_late_ref_max();  /*verilator no_inline_task*/
   localparam int M = 128;
   lh_scene scene;
   longint  lag;
@@ -214,7 +214,7 @@ endtask
 // Five frames while the map headers get no write response, so the first three
 // frames keep their contexts and the fourth finds none free. The responses are
 // let go once the skip is counted, and the fifth frame takes a context again.
-task automatic test_frame_skip();
+task automatic test_frame_skip();  /*verilator no_inline_task*/
   localparam int M = 128;
   localparam int SKIPPED = 3;
   localparam longint SKIP_LIMIT = 1_500_000;
@@ -266,7 +266,7 @@ endtask
 // only in bins whose coefficient is 0, and the last two together. Clutter
 // removal must leave every one of them out of the mean, which static clutter
 // in the scene makes visible.
-task automatic test_zero_scale_blank();
+task automatic test_zero_scale_blank();  /*verilator no_inline_task*/
   localparam int M = 128;
   localparam int ZERO_CODE = 6;
   localparam int CLEARED_CODE = 5;
@@ -364,7 +364,7 @@ function automatic frame_rec expect_aborted(lh_scene scene, int num_symbols, int
 endfunction
 
 // Start a run of one frame on mapper A and return at its marker
-task automatic start_run(lh_scene scene, int num_symbols, int last_symbol);
+task automatic start_run(lh_scene scene, int num_symbols, int last_symbol);  /*verilator no_inline_task*/
   int markers_before;
   reg_write(REG_MARKER_OFFSET, 32'(scene.marker_offset));
   reg_write(REG_RANGE_START, 32'h0);
@@ -381,7 +381,7 @@ task automatic start_run(lh_scene scene, int num_symbols, int last_symbol);
   join_none
 endtask
 
-task automatic write_abort();
+task automatic write_abort();  /*verilator no_inline_task*/
   logic [31:0] value;
   pause_poller();
   reg_write(REG_CTRL, CTRL_ABORT_WRITE);
@@ -393,14 +393,14 @@ endtask
 
 // The aborted frame ends with its header, the block goes idle, and no frame
 // starts until the next run
-task automatic finish_abort(frame_rec aborted);
+task automatic finish_abort(frame_rec aborted);  /*verilator no_inline_task*/
   wait (!u_radio.busy);
   wait_status(STATUS_IDLE_BIT, STATUS_IDLE_BIT, DRAIN_LIMIT, "STATUS.IDLE after ABORT");
   repeat (ABORT_SETTLE) if (!aborted.checked) @(posedge clk);
   if (!aborted.checked) fail($sformatf("frame %0d: no final header after ABORT", aborted.seq));
 endtask
 
-task automatic stop_mapper();
+task automatic stop_mapper();  /*verilator no_inline_task*/
   u_mapper_a.stop = 1'b1;
   wait (!u_mapper_a.busy);
   u_mapper_a.stop = 1'b0;
@@ -413,7 +413,7 @@ endtask
 // a later marker starts nothing, then after a frame whose last two symbols
 // wait for references that come only after the ABORT. Those two are dropped
 // in a header that is not flagged ABORTED, and their references are discarded.
-task automatic test_abort_idle();
+task automatic test_abort_idle();  /*verilator no_inline_task*/
   localparam int M = 128;
   lh_scene scene;
   logic [31:0] value;
@@ -471,7 +471,7 @@ endtask
 // before completes without the ABORTED flag. Whether its last symbols, which
 // still wait for their transforms, are dropped is not fixed by the table, so
 // we take the count from its header and drop the last ones in the model.
-task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int dropped_total);
+task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int dropped_total);  /*verilator no_inline_task*/
   localparam int M = 128;
   lh_scene scene;
   lh_radio_synth synth;
@@ -553,7 +553,7 @@ endtask
 
 // First with the frame boundary between two beats, then inside one beat, so
 // that the last sample of the frame before comes in the cycle of the ABORT
-task automatic test_abort_start();
+task automatic test_abort_start();  /*verilator no_inline_task*/
   localparam int M = 128;
   int dropped;
 
@@ -578,7 +578,7 @@ endtask
 // 44 has started its transforms, so 45 is the only drop, and the staging
 // group of symbols 40 to 47 is closed half full. The next run restarts while
 // the first mapper still sends the aborted frame's references.
-task automatic test_abort_bank();
+task automatic test_abort_bank();  /*verilator no_inline_task*/
   localparam int M = 128;
   localparam int CUT = 45;
   lh_scene  scene;
@@ -617,7 +617,7 @@ endfunction
 // symbol, so the others are still on their way. Symbols 0 and 1 are done, and
 // every other symbol framed before the ABORT is dropped. Each ABORT is followed
 // by a clean frame.
-task automatic test_abort_tokens();
+task automatic test_abort_tokens();  /*verilator no_inline_task*/
   localparam int M = 128;
   localparam int LAST_SYMBOL = 12;
   localparam longint LATE = 3 * 2740;

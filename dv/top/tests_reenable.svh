@@ -9,7 +9,7 @@
 // frame 0 pairs with its own references only.
 localparam longint DROP_SETTLE = 5000;
 
-task automatic test_reenable_pending();
+task automatic test_reenable_pending();  /*verilator no_inline_task*/
   localparam int M = 128;
   lh_scene scene;
   frame_rec old_frame;
