@@ -127,9 +127,15 @@ run-$(1): $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP)
 endef
 $(foreach t,$(TESTS),$(eval $(call RUN_template,$(t))))
 
+# Runs start in this order: the long tests that dv/top/test.mk names, then
+# the other top-level tests, then the unit tests, so that the builds and runs
+# on the longest path begin first.
+RUN_ORDER = $(filter $(LONG_TESTS),$(TESTS)) $(filter-out $(LONG_TESTS),$(filter top_%,$(TESTS))) \
+  $(filter-out top_%,$(TESTS))
+
 test:
 	@rm -rf $(BUILD)/results
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run-,$(RUN_ORDER)) || true
 	@pass=0; fail=0; known=0; for t in $(TESTS); do \
 	  st=$$(cat $(BUILD)/results/$$t.status 2>/dev/null); \
 	  if [ "$$st" = pass ]; then pass=$$((pass+1)); \

@@ -179,3 +179,6 @@ top_skip_after_drops_TIMEOUT := 1200
 
 $(foreach t,$(ERROR_TESTS) top_skip_after_drops,$(eval $(t)_POST := \
   $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
+
+# The longest runs, started first by make test
+LONG_TESTS := top_scene_m512 top_flen_change top_cfar_ca_m512 top_cfar_os_m512 top_latency_m512 top_frame_skip
