@@ -65,8 +65,10 @@ make ci
 ```
 
 which runs `make lint` and `make elab`, then `make test` with `make formal`
-beside it, then the coverage report on the suite's own data (printed, not yet
-counted, see the known issues), then `make mutants`:
+beside it, then the coverage report on the suite's own data, then `make
+mutants`. CI fails if any of them fails, the coverage report included. Each
+step leaves its wall and CPU time in `build/<step>.time`, and `make test`
+prints the CPU time of its builds and runs, the largest first.
 
 | Target | What it does |
 | --- | --- |
@@ -76,7 +78,7 @@ counted, see the known issues), then `make mutants`:
 | `make run-<test>` | one test; logs in `build/results/` |
 | `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, in `dv/formal/` |
 | `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` (`make coverage-report` reads the data of an earlier `make test`) |
-| `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`) |
+| `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
 | `make pnr` | layout of the units within 40,000 cells (`LH_UNIT=<unit or list>`), then `syn/pnr_check.py` on the flow's reports, by hand (40 to 50 minutes a small unit) |
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and `top_scene_m128` on the netlist in Verilator, by hand |
