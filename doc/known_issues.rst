@@ -23,18 +23,17 @@ Not yet run or not met
   path is at the fast corner.
 * ``make gate-test`` has not completed a run of ``top_scene_m128`` on a
   netlist (see synthesis.rst, Gate-level simulation).
-* CI takes longer than its aim of half an hour. The figure of the last run is
-  in the README.
-* ``make coverage`` is run by CI but does not yet decide its result. In the
-  last full CI run every line and branch figure met the target and 30 of 31
-  cover points were hit. The 31st, ``c_abort_frame_start``, required the run
-  enable in the cycle of the abort, but control clears the enable in that
-  cycle, and the framer opens a frame a few cycles after the port cycle of
-  its first beat, so the point could never be hit. It now covers an abort
-  between the report of a frame's end and the opening of the next frame in
-  the running state, with the enable of the cycle before. That definition
-  has not yet completed a run, so the report is printed in CI and not
-  counted until a run shows the point hit.
+* CI has not completed a full run since the top-level testbench stopped
+  inlining its tasks, so it is not known whether it meets its aim of half an
+  hour and its budget of 180 CPU-minutes, which lets it finish on two cores
+  within the two-hour limit. The last complete run took 82 minutes on 8
+  cores. Since then one build of ``tb_isac`` went from 48 to 19 CPU-minutes
+  and ``top_abort_start`` from 774 to 77 CPU-seconds on the shared machine
+  (see the README).
+* ``make coverage`` decides CI, but the whole report has not been run since
+  the cover point ``c_abort_frame_start`` was mended. In the last complete
+  run every line and branch figure met the target and 30 of 31 cover points
+  were hit. The mended point is hit twice by ``top_abort_start``.
 * Map row writes that get an error response are not tested at the top level,
   because the top-level scoreboard requires every row word to be written. The
   map export's own tests answer row writes with errors, and the top-level

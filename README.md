@@ -121,7 +121,7 @@ Sign-off figures:
 | --- | --- | --- | --- |
 | Unit and top-level tests | every test passes | 157 of 157 | `make test` |
 | Line and branch coverage of `rtl/`, less listed exclusions | at least 90% each | lines 4,070 of 4,070 (100.0%), branches 2,396 of 2,401 (99.8%) | `make coverage` (in CI as `make coverage-report` after `make test`) |
-| Cover points of the test plan | every point hit | 30 of 31 in the CI run below; the last (`c_abort_frame_start`) was defined so that it could not be hit, and its mended definition has not completed a run (see the known issues) | `make coverage` |
+| Cover points of the test plan | every point hit | 30 of 31 in the last complete CI run, where `c_abort_frame_start` could not be hit; its mended definition is hit twice by `top_abort_start` alone, and the whole report has not been run since (see the known issues) | `make coverage` |
 | Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
 | Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
@@ -129,8 +129,17 @@ Sign-off figures:
 | Netlist from X through reset | every control output known | pass, 36 output checks and 10 register reads | `make gate-reset` |
 | One top-level test on the netlist | `top_scene_m128` passes | not completed (see the known issues) | `make gate-test` |
 
-The last `.ci/run` on a fresh clone with an empty HOME (8 cores, shared with
-a layout and a gate-level build) took 82 minutes, over the half-hour aim.
-Most of it is the C++ compile of the three top-level testbench builds and the
-512-symbol tests with coverage on. The synthesis and gate-level figures are
-from the RTL before the deferred `ENABLE` of control (DR25).
+The last complete `.ci/run` on a fresh clone with an empty HOME (8 cores,
+shared with a layout and a gate-level build) took 82 minutes, over the
+half-hour aim, and its CPU time was not recorded. Verilator now compiles
+each task of the top-level testbench as a function of its own instead of
+inlining it at every call, which made the test selection one coroutine of
+about 156,000 lines of C++. On the same 8 cores, shared by about 30 running
+processes, one build of `tb_isac` took 48 CPU-minutes before that change and
+19 after it, and the runs are eight to ten times faster. `top_reset` took
+328 CPU-seconds before and 39 after, and `top_abort_start` 774 before and 77
+after, each with the same log line for line, the same count on every cover
+point and the same lines and branches hit. A full CI run
+has not been made since, so its wall and CPU time are not known (see the
+known issues). The synthesis and gate-level figures are from the RTL before
+the deferred `ENABLE` of control (DR25).
