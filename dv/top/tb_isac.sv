@@ -486,12 +486,11 @@ module tb_isac #(
   int row_writes = 0;
   int tile_reads = 0;
 
-  // Every task of this testbench and its test files carries the no_inline_task
-  // pragma, and a new one should too. Verilator otherwise inlines tasks at each
-  // call, which made the test selection one coroutine of 150,000 lines of C++
-  // that took most of the build time. The tasks then reference module
-  // variables from a function of their own, which Verilator reports as IMPURE.
-  // The build turns that warning off (dv/top/test.mk).
+  // Every task here and in the test files carries no_inline_task, and a new
+  // one should too. Inlined at each call, the tasks made the test selection
+  // one coroutine of 156,000 lines of C++, slow to build and eight to ten
+  // times slower to run. Verilator reports their use of module variables as
+  // IMPURE, which the build turns off.
 
   // Register access
   task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, bit expect_error = 0);  /*verilator no_inline_task*/
