@@ -139,7 +139,9 @@ processes, one build of `tb_isac` took 48 CPU-minutes before that change and
 19 after it, and the runs are eight to ten times faster. `top_reset` took
 328 CPU-seconds before and 39 after, and `top_abort_start` 774 before and 77
 after, each with the same log line for line, the same count on every cover
-point and the same lines and branches hit. A full CI run
+point and the same lines and branches hit. The longer `top_scene_m512` (two
+frames of 512 symbols) now takes 212 CPU-seconds and gives the figures of
+the table above. A full CI run
 has not been made since, so its wall and CPU time are not known (see the
 known issues). The synthesis and gate-level figures are from the RTL before
 the deferred `ENABLE` of control (DR25).
