@@ -9,7 +9,7 @@
 // frame 0 pairs with its own references only.
 localparam longint DROP_SETTLE = 5000;
 
-task automatic test_reenable_pending();
+task automatic test_reenable_pending();  /*verilator no_inline_task*/
   localparam int M = 128;
   lh_scene scene;
   frame_rec old_frame;
@@ -80,7 +80,7 @@ endtask
 // sample. Its packet then arrives while the framer has gone idle and the
 // symbol is still on its way to the transforms. The symbol was framed and
 // waits for its reference, so the packet must be kept and the frame is exact.
-task automatic test_enable_last_ref();
+task automatic test_enable_last_ref();  /*verilator no_inline_task*/
   localparam int M = 128;
   lh_scene scene;
   longint last_sample;
