@@ -112,131 +112,131 @@ signals of a unit have the names and widths of the top-level port
 
 ``lh_aoa_ctrl``:
 
-=========================  =====  ===============================================
-Port                       Dir    Type
-=========================  =====  ===============================================
-``i_apb_*``, ``o_apb_*``   in/out APB4 slave as on the top level
-``o_job_start``            out    ``logic``
-``o_job``                  out    ``lh_aoa_job_t``
-``o_elem_map``             out    ``lh_aoa_elem_map_t [NUM_ELEM-1:0]``
-``o_cal``                  out    ``lh_aoa_cal_t [NUM_ELEM-1:0]``
-``o_cal_en``               out    ``logic``
-``o_abort``                out    ``logic``
-``i_job_done``             in     ``logic``
-``i_done_flags``           in     ``lh_aoa_hdr_flags_t``
-``i_done_header_error``    in     ``logic``
-``i_entry_written``        in     ``logic``
-``i_entry_flagged``        in     ``logic``
-``i_fetch_axi_error``      in     ``logic``
-``i_wr_axi_error``         in     ``logic``
-``o_cg_en``                out    ``logic``, from a flop
-``o_irq``                  out    ``logic``
-=========================  =====  ===============================================
+=========================  =======  ===============================================
+Port                       Dir      Type
+=========================  =======  ===============================================
+``i_apb_*``, ``o_apb_*``   in/out   APB4 slave as on the top level
+``o_job_start``            out      ``logic``
+``o_job``                  out      ``lh_aoa_job_t``
+``o_elem_map``             out      ``lh_aoa_elem_map_t [NUM_ELEM-1:0]``
+``o_cal``                  out      ``lh_aoa_cal_t [NUM_ELEM-1:0]``
+``o_cal_en``               out      ``logic``
+``o_abort``                out      ``logic``
+``i_job_done``             in       ``logic``
+``i_done_flags``           in       ``lh_aoa_hdr_flags_t``
+``i_done_header_error``    in       ``logic``
+``i_entry_written``        in       ``logic``
+``i_entry_flagged``        in       ``logic``
+``i_fetch_axi_error``      in       ``logic``
+``i_wr_axi_error``         in       ``logic``
+``o_cg_en``                out      ``logic``, from a flop
+``o_irq``                  out      ``logic``
+=========================  =======  ===============================================
 
 ``lh_aoa_fetch``:
 
-=========================  =====  ===============================================
-Port                       Dir    Type
-=========================  =====  ===============================================
-``i_job_start``            in     ``logic``
-``i_job``                  in     ``lh_aoa_job_t``
-``i_elem_map``             in     ``lh_aoa_elem_map_t [NUM_ELEM-1:0]``
-``i_abort``                in     ``logic``
-``o_axi_ar*``              out/in AR channel (``arvalid``, ``arready`` in,
-                                  ``arid``, ``araddr``, ``arlen``, ``arsize``,
-                                  ``arburst``)
-``i_axi_r*``               in/out R channel (``rvalid``, ``rready`` out,
-                                  ``rid``, ``rdata``, ``rresp``, ``rlast``)
-``o_elem_valid``           out    ``logic``
-``i_elem_ready``           in     ``logic``
-``o_elem``                 out    ``lh_aoa_elem_t``
-``o_check_valid``          out    ``logic``
-``i_check_ready``          in     ``logic``
-``o_check``                out    ``lh_aoa_check_t``
-``o_end_valid``            out    ``logic``
-``i_end_ready``            in     ``logic``
-``o_end``                  out    ``lh_aoa_fetch_end_t``
-``o_axi_error``            out    ``logic``
-=========================  =====  ===============================================
+=========================  =======  ===============================================
+Port                       Dir      Type
+=========================  =======  ===============================================
+``i_job_start``            in       ``logic``
+``i_job``                  in       ``lh_aoa_job_t``
+``i_elem_map``             in       ``lh_aoa_elem_map_t [NUM_ELEM-1:0]``
+``i_abort``                in       ``logic``
+``o_axi_ar*``              out/in   AR channel (``arvalid``, ``arready`` in,
+                                    ``arid``, ``araddr``, ``arlen``, ``arsize``,
+                                    ``arburst``)
+``i_axi_r*``               in/out   R channel (``rvalid``, ``rready`` out,
+                                    ``rid``, ``rdata``, ``rresp``, ``rlast``)
+``o_elem_valid``           out      ``logic``
+``i_elem_ready``           in       ``logic``
+``o_elem``                 out      ``lh_aoa_elem_t``
+``o_check_valid``          out      ``logic``
+``i_check_ready``          in       ``logic``
+``o_check``                out      ``lh_aoa_check_t``
+``o_end_valid``            out      ``logic``
+``i_end_ready``            in       ``logic``
+``o_end``                  out      ``lh_aoa_fetch_end_t``
+``o_axi_error``            out      ``logic``
+=========================  =======  ===============================================
 
 ``lh_aoa_snap``:
 
-=========================  =====  ===============================================
-Port                       Dir    Type
-=========================  =====  ===============================================
-``i_cal``                  in     ``lh_aoa_cal_t [NUM_ELEM-1:0]``
-``i_cal_en``               in     ``logic``
-``i_abort``                in     ``logic``
-``i_elem_valid``           in     ``logic``
-``o_elem_ready``           out    ``logic``
-``i_elem``                 in     ``lh_aoa_elem_t``
-``o_snap_valid``           out    ``logic``
-``i_snap_ready``           in     ``logic``
-``o_snap``                 out    ``lh_aoa_snap_t``
-=========================  =====  ===============================================
+=========================  =======  ===============================================
+Port                       Dir      Type
+=========================  =======  ===============================================
+``i_cal``                  in       ``lh_aoa_cal_t [NUM_ELEM-1:0]``
+``i_cal_en``               in       ``logic``
+``i_abort``                in       ``logic``
+``i_elem_valid``           in       ``logic``
+``o_elem_ready``           out      ``logic``
+``i_elem``                 in       ``lh_aoa_elem_t``
+``o_snap_valid``           out      ``logic``
+``i_snap_ready``           in       ``logic``
+``o_snap``                 out      ``lh_aoa_snap_t``
+=========================  =======  ===============================================
 
 ``lh_aoa_beam``:
 
-=========================  =====  ===============================================
-Port                       Dir    Type
-=========================  =====  ===============================================
-``i_abort``                in     ``logic``
-``i_snap_valid``           in     ``logic``
-``o_snap_ready``           out    ``logic``
-``i_snap``                 in     ``lh_aoa_snap_t``
-``o_beam_valid``           out    ``logic``
-``i_beam_ready``           in     ``logic``
-``o_beam``                 out    ``lh_aoa_beam_t``
-``o_beam_tag``             out    ``lh_aoa_beam_tag_t``, valid with ``o_beam``
-=========================  =====  ===============================================
+=========================  =======  ===============================================
+Port                       Dir      Type
+=========================  =======  ===============================================
+``i_abort``                in       ``logic``
+``i_snap_valid``           in       ``logic``
+``o_snap_ready``           out      ``logic``
+``i_snap``                 in       ``lh_aoa_snap_t``
+``o_beam_valid``           out      ``logic``
+``i_beam_ready``           in       ``logic``
+``o_beam``                 out      ``lh_aoa_beam_t``
+``o_beam_tag``             out      ``lh_aoa_beam_tag_t``, valid with ``o_beam``
+=========================  =======  ===============================================
 
 ``lh_aoa_peak``:
 
-=========================  =====  ===============================================
-Port                       Dir    Type
-=========================  =====  ===============================================
-``i_abort``                in     ``logic``
-``i_beam_valid``           in     ``logic``
-``o_beam_ready``           out    ``logic``
-``i_beam``                 in     ``lh_aoa_beam_t``
-``i_beam_tag``             in     ``lh_aoa_beam_tag_t``
-``o_result_valid``         out    ``logic``
-``i_result_ready``         in     ``logic``
-``o_result``               out    ``lh_aoa_result_t``
-=========================  =====  ===============================================
+=========================  =======  ===============================================
+Port                       Dir      Type
+=========================  =======  ===============================================
+``i_abort``                in       ``logic``
+``i_beam_valid``           in       ``logic``
+``o_beam_ready``           out      ``logic``
+``i_beam``                 in       ``lh_aoa_beam_t``
+``i_beam_tag``             in       ``lh_aoa_beam_tag_t``
+``o_result_valid``         out      ``logic``
+``i_result_ready``         in       ``logic``
+``o_result``               out      ``lh_aoa_result_t``
+=========================  =======  ===============================================
 
 ``lh_aoa_wr``:
 
-=========================  =====  ===============================================
-Port                       Dir    Type
-=========================  =====  ===============================================
-``i_job_start``            in     ``logic``
-``i_job``                  in     ``lh_aoa_job_t``
-``i_abort``                in     ``logic``
-``i_check_valid``          in     ``logic``
-``o_check_ready``          out    ``logic``
-``i_check``                in     ``lh_aoa_check_t``
-``i_end_valid``            in     ``logic``
-``o_end_ready``            out    ``logic``
-``i_end``                  in     ``lh_aoa_fetch_end_t``
-``i_result_valid``         in     ``logic``
-``o_result_ready``         out    ``logic``
-``i_result``               in     ``lh_aoa_result_t``
-``o_axi_aw*``              out/in AW channel (``awvalid``, ``awready`` in,
-                                  ``awid``, ``awaddr``, ``awlen``, ``awsize``,
-                                  ``awburst``)
-``o_axi_w*``               out/in W channel (``wvalid``, ``wready`` in,
-                                  ``wdata``, ``wstrb``, ``wlast``)
-``i_axi_b*``               in/out B channel (``bvalid``, ``bready`` out,
-                                  ``bid``, ``bresp``)
-``o_job_done``             out    ``logic``
-``o_done_flags``           out    ``lh_aoa_hdr_flags_t``, valid with
-                                  ``o_job_done``
-``o_done_header_error``    out    ``logic``, valid with ``o_job_done``
-``o_entry_written``        out    ``logic``, one pulse per entry beat sent
-``o_entry_flagged``        out    ``logic``, valid with ``o_entry_written``
-``o_axi_error``            out    ``logic``
-=========================  =====  ===============================================
+=========================  =======  ===============================================
+Port                       Dir      Type
+=========================  =======  ===============================================
+``i_job_start``            in       ``logic``
+``i_job``                  in       ``lh_aoa_job_t``
+``i_abort``                in       ``logic``
+``i_check_valid``          in       ``logic``
+``o_check_ready``          out      ``logic``
+``i_check``                in       ``lh_aoa_check_t``
+``i_end_valid``            in       ``logic``
+``o_end_ready``            out      ``logic``
+``i_end``                  in       ``lh_aoa_fetch_end_t``
+``i_result_valid``         in       ``logic``
+``o_result_ready``         out      ``logic``
+``i_result``               in       ``lh_aoa_result_t``
+``o_axi_aw*``              out/in   AW channel (``awvalid``, ``awready`` in,
+                                    ``awid``, ``awaddr``, ``awlen``, ``awsize``,
+                                    ``awburst``)
+``o_axi_w*``               out/in   W channel (``wvalid``, ``wready`` in,
+                                    ``wdata``, ``wstrb``, ``wlast``)
+``i_axi_b*``               in/out   B channel (``bvalid``, ``bready`` out,
+                                    ``bid``, ``bresp``)
+``o_job_done``             out      ``logic``
+``o_done_flags``           out      ``lh_aoa_hdr_flags_t``, valid with
+                                    ``o_job_done``
+``o_done_header_error``    out      ``logic``, valid with ``o_job_done``
+``o_entry_written``        out      ``logic``, one pulse per entry beat sent
+``o_entry_flagged``        out      ``logic``, valid with ``o_entry_written``
+``o_axi_error``            out      ``logic``
+=========================  =======  ===============================================
 
 The abort pulse never falls in the cycle of ``job_start``, and a unit with no
 job running ignores it. The result writer takes ``check`` and ``end`` at any
