@@ -86,6 +86,24 @@ $(BUILD)/elab/%.ok: rtl/*.sv rtl/*.f
 	awk -f syn/undriven.awk $(BUILD)/elab/$*.il
 	@touch $@
 
+# The angle-of-arrival estimator, a block of its own with the same checks
+lint: $(BUILD)/lint/aoa.ok
+elab: $(BUILD)/elab/aoa.ok
+
+$(BUILD)/lint/aoa.ok: rtl/*.sv rtl/*.f rtl/lint_waivers.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f rtl/lh_aoa.f --top-module lh_aoa
+	$(SLANG) -q -f rtl/lh_aoa.f --top lh_aoa
+	@touch $@
+
+$(BUILD)/elab/aoa.ok: rtl/*.sv rtl/*.f
+	@mkdir -p $(dir $@)
+	$(YOSYS) -q -l $(BUILD)/elab/aoa.log -p "read_slang -DSYNTHESIS -f rtl/lh_aoa.f --top lh_aoa; \
+	  proc; select -assert-none t:\$$*latch* a:src=*lh_clock_gate.sv* %d; check -assert; \
+	  write_rtlil $(BUILD)/elab/aoa.il"
+	awk -f syn/undriven.awk $(BUILD)/elab/aoa.il
+	@touch $@
+
 # Simulation: one binary per testbench build, one run per test. A test.mk sets
 # <top>_SRC for each build (and optionally <top>_MODULE, the top module when it
 # differs from the build name, and <top>_FLAGS, extra Verilator options such
