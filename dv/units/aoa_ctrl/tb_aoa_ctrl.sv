@@ -38,9 +38,11 @@ module tb_aoa_ctrl;
   logic rst_n = 1'b0;
   int errors = 0;
   int checks = 0;
+  longint cycles = 0;
   string test_name;
 
   always #(PERIOD / 2) clk = !clk;
+  always @(posedge clk) cycles <= cycles + 1;
 
   // DUT ports
   logic psel = 1'b0;
@@ -545,7 +547,7 @@ module tb_aoa_ctrl;
     endcase
     tick(5);
     if (checks == 0) fail("no checks made");
-    $display("tb_aoa_ctrl: %0d checks, %0d errors", checks, errors);
+    $display("tb_aoa_ctrl: %0d checks, %0d errors, %0d cycles", checks, errors, cycles);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "tb_aoa_ctrl: %0d errors", errors);
     $finish;

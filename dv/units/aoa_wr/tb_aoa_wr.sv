@@ -389,6 +389,8 @@ module tb_aoa_wr;
       end
     end
     expect_that(mem.size() == written + 4, "writes outside the header and the entries");
+    $display("tb_aoa_wr: list at %h, %0d of %0d entries written in %0d bursts", job.result, written,
+             c.entries, bursts.size());
     if (!aborted) expect_that(written == int'(c.entries), $sformatf("%0d entries written of %0d", written, c.entries));
     expect_that(entry_pulses == written, "entry pulses differ from entries written");
     expect_that(flagged_pulses == flagged, "flagged pulses differ");
@@ -608,7 +610,7 @@ module tb_aoa_wr;
     endcase
     tick(5);
     if (checks == 0) fail("no checks made");
-    $display("tb_aoa_wr: %0d checks, %0d errors", checks, errors);
+    $display("tb_aoa_wr: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "tb_aoa_wr: %0d errors", errors);
     $finish;
