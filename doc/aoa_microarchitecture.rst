@@ -243,3 +243,45 @@ job running ignores it. The result writer takes ``check`` and ``end`` at any
 time during the job, and it waits for ``check.entries`` results (or the
 abort) before the final header, since the last results leave the peak unit
 well after the end record.
+
+Control unit
+------------
+
+The control unit decodes and judges every APB access in its setup phase and
+registers the outcome, so ``PREADY``, ``PSLVERR`` and ``PRDATA`` come from
+flops and the access completes in the next cycle. A write takes effect at the
+end of its access phase. A read returns the register as it stood in the setup
+cycle, which is why a counter read in the cycle it increments gives the old
+value.
+
+The queue is two registers rather than an ``lh_fifo``, because ``ABORT``
+empties it in one cycle. A job leaves the queue in the first cycle with no
+job running and no table write in its setup phase, and ``job_start`` follows
+one cycle later together with the clock-gate request. Holding the start for
+a table write in its setup phase lets the write land first, so the starting
+job takes the written value, as the specification requires. The request
+stays high in the cycle after ``job_done`` so that the gated units clear
+their done pulses, and ``CG_CTRL`` holds it high at any time.
+
+An ``ABORT`` write while a job runs gives one ``abort`` pulse per job. If it
+meets the start of the job, the pulse waits for the cycle after
+``job_start``, and if it meets ``job_done``, there is no pulse and the job
+ends normally. Either way the queue is emptied in the cycle of the write.
+
+Result writer
+-------------
+
+Results wait in a 16-entry ``lh_fifo``. Once the opening header's write
+response is in, the writer turns whatever the FIFO holds into one burst each
+time the write channels are free, cut at the next 4 KB boundary (a full FIFO
+gives 16 beats), and sends the W beats straight from the FIFO after the
+address. At most 16 bursts wait for a response. The opening header is the
+first burst of a job and the final header the last, so responses are told
+apart by order alone.
+
+After an abort the writer finishes the burst it has started, drops what the
+FIFO still holds, and skips the opening header if it had not yet issued it.
+The final header goes out once the check and end records are in, every
+expected result has been written (or the job was aborted) and no response is
+outstanding. Its word 2 is the number of entries issued, which after an
+abort is the number whose burst had started.
