@@ -25,12 +25,12 @@ module lh_aoa_ctrl
     output logic                  o_apb_pslverr,
 
     // Job to the datapath
-    output logic                                 o_job_start,
-    output lh_aoa_job_t                          o_job,
-    output lh_aoa_elem_map_t [NUM_ELEM-1:0]      o_elem_map,
-    output lh_aoa_cal_t      [NUM_ELEM-1:0]      o_cal,
-    output logic                                 o_cal_en,
-    output logic                                 o_abort,
+    output logic                            o_job_start,
+    output lh_aoa_job_t                     o_job,
+    output lh_aoa_elem_map_t [NUM_ELEM-1:0] o_elem_map,
+    output lh_aoa_cal_t      [NUM_ELEM-1:0] o_cal,
+    output logic                            o_cal_en,
+    output logic                            o_abort,
 
     // Events from the datapath
     input logic              i_job_done,
@@ -335,7 +335,7 @@ module lh_aoa_ctrl
     job_new.cap = cap_r;
     for (int s = 0; s < NUM_SRC; s++) begin
       job_new.sources[s].row_base = {src_row_r[s], ROW_LSB'(0)};
-      job_new.sources[s].header = {src_hdr_r[s], LIST_LSB'(0)};
+      job_new.sources[s].header   = {src_hdr_r[s], LIST_LSB'(0)};
     end
   end
 
@@ -369,8 +369,8 @@ module lh_aoa_ctrl
   logic abort_fire;
   logic running_nxt;
 
-  assign abort_hit = abort_req || abort_pending_r;
-  assign abort_fire = abort_hit && running_r && !job_start_r && !i_job_done && !aborted_r;
+  assign abort_hit   = abort_req || abort_pending_r;
+  assign abort_fire  = abort_hit && running_r && !job_start_r && !i_job_done && !aborted_r;
   assign running_nxt = start || (running_r && !i_job_done);
 
   always_ff @(posedge i_clk) begin

@@ -191,10 +191,7 @@ module lh_aoa_wr
   always_comb begin
     header = '0;
     header[0] = {
-      closing ? 32'(flags) : 32'd0,
-      closing ? 32'(issued_r) : 32'd0,
-      check_r.seq,
-      RESULT_MAGIC
+      closing ? 32'(flags) : 32'd0, closing ? 32'(issued_r) : 32'd0, check_r.seq, RESULT_MAGIC
     };
     header[1] = {32'(check_r.list_count), 32'(check_r.range_start), 32'(check_r.m), 32'(cap_r)};
     header[2][31:0] = closing ? 32'(flagged_r) : 32'd0;
@@ -351,7 +348,7 @@ module lh_aoa_wr
     end else begin
       job_done_r <= b_fire && final_issued_r;
       if (b_fire && final_issued_r) begin
-        done_flags_r <= flags;
+        done_flags_r   <= flags;
         header_error_r <= b_error;
       end
       entry_written_r <= w_fire && kind_r == KIND_ENTRY;
@@ -400,10 +397,20 @@ module lh_aoa_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       result_fire && have_check_r |-> received_r < check_r.entries);
 
+  // Address held while it waits
+  logic [ADDR_W+AXI_LEN_W:0] aw_request;
+  logic [ADDR_W+AXI_LEN_W:0] aw_request_r;
+  logic aw_waiting_r;
+
+  assign aw_request = {o_axi_awvalid, o_axi_awaddr, o_axi_awlen};
+
+  always_ff @(posedge i_clk) begin
+    aw_request_r <= aw_request;
+    aw_waiting_r <= i_rst_n && o_axi_awvalid && !i_axi_awready;
+  end
+
   a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable(o_axi_awaddr)
-                                          && $stable(o_axi_awlen));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_waiting_r |-> aw_request == aw_request_r);
 `endif
 
 endmodule

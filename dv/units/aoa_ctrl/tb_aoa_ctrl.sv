@@ -150,7 +150,7 @@ module tb_aoa_ctrl;
     #1;
     if (!pready) fail($sformatf("access to %h has a wait state", addr));
     rdata = prdata;
-    err = pslverr;
+    err   = pslverr;
     tick();
     psel = 1'b0;
     penable = 1'b0;
@@ -220,7 +220,7 @@ module tb_aoa_ctrl;
     j.cap = 11'(seed % 1024 + 1);
     for (int s = 0; s < NUM_SRC; s++) begin
       j.sources[s].row_base = {8'(seed + s), 20'(32'h8_0000 + 32'h1111 * s + seed), 12'd0};
-      j.sources[s].header = {8'(seed * 3 + s), 26'(32'h60_0000 + 32'h1000 * s + seed), 6'd0};
+      j.sources[s].header   = {8'(seed * 3 + s), 26'(32'h60_0000 + 32'h1000 * s + seed), 6'd0};
     end
     return j;
   endfunction
@@ -245,8 +245,19 @@ module tb_aoa_ctrl;
 
   // Registers: reset values, masks, refusals
   task automatic test_regs();
-    logic [11:0] unmapped[] = '{12'h034, 12'h038, 12'h03C, 12'h088, 12'h0BC, 12'h100 + 12'h014,
-                                12'h200, 12'hFFC, 12'h002, 12'h041, 12'h0C3};
+    logic [11:0] unmapped[] = '{
+        12'h034,
+        12'h038,
+        12'h03C,
+        12'h088,
+        12'h0BC,
+        12'h100 + 12'h014,
+        12'h200,
+        12'hFFC,
+        12'h002,
+        12'h041,
+        12'h0C3
+    };
     expect_read(A_ID, V_ID);
     expect_read(A_CTRL, 0);
     expect_read(A_STATUS, status(1, 0, 0));
@@ -260,7 +271,8 @@ module tb_aoa_ctrl;
     expect_read(A_ELEM_MAP1, 32'hFEDC_BA98);
     for (int e = 0; e < 16; e++) expect_read(A_CAL + 12'(4 * e), 32'h0000_7FFF);
     for (int a = 0; a < 5; a++) expect_read(A_JOBS_DONE + 12'(4 * a), 0);
-    for (int a = 12'h020; a <= 12'h07C; a += 4) if (a != 12'h030 && (a < 12'h034 || a >= 12'h040)) expect_read(12'(a), 0);
+    for (int a = 12'h020; a <= 12'h07C; a += 4)
+      if (a != 12'h030 && (a < 12'h034 || a >= 12'h040)) expect_read(12'(a), 0);
 
     // Field masks
     write(A_LIST_LO, 32'hFFFF_FFFF);
@@ -286,7 +298,8 @@ module tb_aoa_ctrl;
     check(cal_en, "CAL_EN does not reach the datapath");
     write(A_CAL + 12'h3C, 32'h8001_1234);
     expect_read(A_CAL + 12'h3C, 32'h8001_1234);
-    check(cal[15].re == 16'sh1234 && cal[15].im == -16'sh7FFF, "CAL[15] does not reach the datapath");
+    check(cal[15].re == 16'sh1234 && cal[15].im == -16'sh7FFF,
+          "CAL[15] does not reach the datapath");
     write(A_ELEM_MAP1, 32'h0123_4567);
     expect_read(A_ELEM_MAP1, 32'h0123_4567);
     check(elem_map[8] == 4'h7 && elem_map[15] == 4'h0 && elem_map[0] == 4'h0 && elem_map[7] == 4'h7,
@@ -457,7 +470,8 @@ module tb_aoa_ctrl;
     write(A_CTRL, PUSH);
     write(A_CTRL, ABORT);
     tick(4);
-    check(starts == 3 && aborts == 2, $sformatf("starts %0d aborts %0d, expected 3 and 2", starts, aborts));
+    check(starts == 3 && aborts == 2, $sformatf(
+          "starts %0d aborts %0d, expected 3 and 2", starts, aborts));
     finish_job(flags);
     tick(2);
 

@@ -157,8 +157,8 @@ module tb_aoa_wr;
         expect_that(awsize == 3'd4 && awburst == 2'b01, "burst not INCR of 16-byte beats");
         expect_that(b.beats <= 16, $sformatf("burst of %0d beats", b.beats));
         expect_that(awaddr[3:0] == 0, "burst address not beat aligned");
-        expect_that(awaddr[11:0] + 16 * b.beats <= 4096,
-                    $sformatf("burst at %h of %0d beats crosses 4 KB", awaddr, b.beats));
+        expect_that(awaddr[11:0] + 16 * b.beats <= 4096, $sformatf(
+                    "burst at %h of %0d beats crosses 4 KB", awaddr, b.beats));
         aw_pending.push_back(bursts.size());
         bursts.push_back(b);
       end
@@ -176,7 +176,7 @@ module tb_aoa_wr;
         int index;
         logic [ADDR_W-1:0] addr;
         index = aw_pending[0];
-        addr = bursts[index].addr + ADDR_W'(16 * w_beat);
+        addr  = bursts[index].addr + ADDR_W'(16 * w_beat);
         expect_that(wstrb == '1, "write strobes not all set");
         expect_that(wlast == (w_beat == bursts[index].beats - 1), "WLAST misplaced");
         mem[addr] = wdata;
@@ -202,7 +202,7 @@ module tb_aoa_wr;
   always @(posedge clk) begin
     if (!rst_n) begin
       bvalid <= 1'b0;
-      bresp <= 2'b00;
+      bresp  <= 2'b00;
     end else begin
       if (bvalid && bready) begin
         bursts[b_pending[0]].b_done = cycle;
@@ -290,21 +290,21 @@ module tb_aoa_wr;
   endtask
 
   task automatic send_check(lh_aoa_check_t c);
-    check_rec = c;
+    check_rec   = c;
     check_valid = 1'b1;
     tick();
     while (check_cycle != cycle - 1) tick();
     check_valid = 1'b0;
-    check_rec = '0;
+    check_rec   = '0;
   endtask
 
   task automatic send_end(lh_aoa_fetch_end_t e);
-    end_rec = e;
+    end_rec   = e;
     end_valid = 1'b1;
     tick();
     while (end_cycle != cycle - 1) tick();
     end_valid = 1'b0;
-    end_rec = '0;
+    end_rec   = '0;
   endtask
 
   task automatic send_results(int count);
@@ -331,7 +331,7 @@ module tb_aoa_wr;
   endtask
 
   function automatic logic [31:0] word_of(logic [AXI_DATA_W-1:0] beats[HDR_BEATS], int w);
-    return beats[w / 4][32*(w%4)+:32];
+    return beats[w/4][32*(w%4)+:32];
   endfunction
 
   // Check the result list in memory against the records sent
@@ -359,12 +359,14 @@ module tb_aoa_wr;
         if (bursts[i].error) entry_errors++;
       end
     end
-    expect_that(header_bursts.size() == (expect_open ? 2 : 1),
-                $sformatf("%0d header writes, expected %0d", header_bursts.size(), expect_open ? 2 : 1));
+    expect_that(header_bursts.size() == (expect_open ? 2 : 1), $sformatf(
+                "%0d header writes, expected %0d", header_bursts.size(), expect_open ? 2 : 1));
     expect_that(header_bursts[$] == bursts.size() - 1, "final header is not the last write");
-    expect_that(bursts[$].aw_cycle > last_entry_b, "final header issued before the last entry response");
+    expect_that(bursts[$].aw_cycle > last_entry_b,
+                "final header issued before the last entry response");
     expect_that(bursts[$].aw_cycle > end_cycle, "final header issued before the end record");
-    if (!aborted) expect_that(bursts[$].aw_cycle > last_result_cycle, "final header before the last result");
+    if (!aborted)
+      expect_that(bursts[$].aw_cycle > last_result_cycle, "final header before the last result");
     if (expect_open) begin
       expect_that(header_bursts[0] == 0, "opening header is not the first write");
       expect_that(first_entry_aw < 0 || first_entry_aw > bursts[0].b_done,
@@ -375,7 +377,8 @@ module tb_aoa_wr;
 
     foreach (writes[addr]) begin
       if (addr != job.result && addr != job.result + 16 && addr != job.result + 32 && addr != job.result + 48)
-        expect_that(writes[addr] == 1, $sformatf("entry at %h written %0d times", addr, writes[addr]));
+        expect_that(writes[addr] == 1, $sformatf("entry at %h written %0d times", addr, writes[addr]
+                    ));
     end
 
     // Entries form a prefix of the list, each the result sent for it
@@ -389,9 +392,11 @@ module tb_aoa_wr;
       end
     end
     expect_that(mem.size() == written + 4, "writes outside the header and the entries");
-    $display("tb_aoa_wr: list at %h, %0d of %0d entries written in %0d bursts", job.result, written,
-             c.entries, bursts.size());
-    if (!aborted) expect_that(written == int'(c.entries), $sformatf("%0d entries written of %0d", written, c.entries));
+    $display("tb_aoa_wr: list at %h, %0d of %0d entries written in %0d bursts", job.result,
+             written, c.entries, bursts.size());
+    if (!aborted)
+      expect_that(written == int'(c.entries), $sformatf(
+                  "%0d entries written of %0d", written, c.entries));
     expect_that(entry_pulses == written, "entry pulses differ from entries written");
     expect_that(flagged_pulses == flagged, "flagged pulses differ");
     expect_that(error_pulses == error_b_count, "error pulses differ from error responses");
@@ -433,9 +438,12 @@ module tb_aoa_wr;
     for (int i = 0; i < 16; i++) w[i] = opening[i/4][32*(i%4)+:32];
     expect_that(opening_seen, "no opening header");
     expect_that(w[0] == MAGIC && w[1] == c.seq, "opening magic or sequence");
-    expect_that(w[2] == 0 && w[3] == 0 && w[8] == 0, "opening count, flags or flagged count not zero");
-    expect_that(w[4] == 32'(job.cap) && w[5] == 32'(c.m) && w[6] == 32'(c.range_start)
-                && w[7] == 32'(c.list_count), "opening list fields");
+    expect_that(w[2] == 0 && w[3] == 0 && w[8] == 0,
+                "opening count, flags or flagged count not zero");
+    expect_that(
+        w[4] == 32'(job.cap) && w[5] == 32'(c.m) && w[6] == 32'(c.range_start)
+                && w[7] == 32'(c.list_count),
+        "opening list fields");
     expect_that({w[13], w[12]} == c.time_stamp, "opening time stamp");
   endtask
 
@@ -466,7 +474,7 @@ module tb_aoa_wr;
   // Bursts: 16-beat and 4 KB cuts while the opening response is held
   task automatic test_bursts();
     bit boundary_cut;
-    hold_first_b = 300;
+    hold_first_b   = 300;
     result_gap_max = 0;
     run_job(40'h12_3456_7F80, 100, 20);
     boundary_cut = 1'b0;
@@ -479,16 +487,16 @@ module tb_aoa_wr;
 
     // A full FIFO at a page start goes out as one 16-beat burst
     run_job(40'h12_3456_7FC0, 60, 20);
-    expect_that(bursts[1].addr == 40'h12_3456_8000 && bursts[1].beats == 16,
-                $sformatf("first entry burst of %0d beats, expected 16", bursts[1].beats));
+    expect_that(bursts[1].addr == 40'h12_3456_8000 && bursts[1].beats == 16, $sformatf(
+                "first entry burst of %0d beats, expected 16", bursts[1].beats));
 
     // Slow results, fast memory, and a list that runs across several pages
-    hold_first_b = 0;
+    hold_first_b   = 0;
     result_gap_max = 40;
-    aw_stall_pct = 60;
+    aw_stall_pct   = 60;
     run_job(40'h00_0001_0FC0, 30);
     result_gap_max = 2;
-    aw_stall_pct = 10;
+    aw_stall_pct   = 10;
     run_job(40'hFF_FFFF_E000, 300, 150);
 
     // Empty list and headers-only job
@@ -496,7 +504,8 @@ module tb_aoa_wr;
     run_job(40'h00_4000_0040, 10, -1, 1'b1);
 
     // End record flags copied
-    run_job(40'h00_5000_0000, 17, 3, 1'b0, '{aborted: 1'b0, axi_error: 1'b1, format: 1'b1, stale: 1'b1});
+    run_job(40'h00_5000_0000, 17, 3, 1'b0,
+            '{aborted: 1'b0, axi_error: 1'b1, format: 1'b1, stale: 1'b1});
   endtask
 
   // Errors on the opening header, on entry bursts and on the final header
@@ -529,7 +538,8 @@ module tb_aoa_wr;
     end
     error_burst = '{};
     run_job(40'h00_2000_4000, 8);
-    expect_that(error_b_count == 0 && !seen_header_error && !seen_flags.axi_error, "next job not clean");
+    expect_that(error_b_count == 0 && !seen_header_error && !seen_flags.axi_error,
+                "next job not clean");
   endtask
 
   // Abort before the check, during entries, and with responses outstanding
@@ -553,10 +563,10 @@ module tb_aoa_wr;
 
     // During the entries, with the opening response held
     for (int when = 0; when < 3; when++) begin
-      hold_first_b = when == 0 ? 200 : 0;
-      b_latency_max = 60;
+      hold_first_b   = when == 0 ? 200 : 0;
+      b_latency_max  = 60;
       result_gap_max = 2;
-      opening_seen = 1'b0;
+      opening_seen   = 1'b0;
       start_job(40'h00_3000_1000 + 40'(when) * 40'h1000, 1024);
       c = make_check(200);
       send_check(c);
@@ -582,7 +592,7 @@ module tb_aoa_wr;
       check_list(c, e, 1'b1, 1'b1);
       expect_that(entry_pulses < 200, "abort wrote every entry");
     end
-    hold_first_b = 0;
+    hold_first_b  = 0;
     b_latency_max = 20;
 
     // Next job is clean
@@ -605,8 +615,8 @@ module tb_aoa_wr;
     case (test_name)
       "bursts": test_bursts();
       "errors": test_errors();
-      "abort": test_abort();
-      default: fail({"unknown test ", test_name});
+      "abort":  test_abort();
+      default:  fail({"unknown test ", test_name});
     endcase
     tick(5);
     if (checks == 0) fail("no checks made");
