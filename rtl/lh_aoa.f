@@ -4,6 +4,8 @@ rtl/lh_clock_gate.sv
 rtl/lh_fifo.sv
 rtl/lh_aoa_ctrl.sv
 rtl/lh_aoa_fetch.sv
+rtl/lh_aoa_twiddle_rom.sv
+rtl/lh_aoa_recip_rom.sv
 rtl/lh_aoa_snap.sv
 rtl/lh_aoa_beam.sv
 rtl/lh_aoa_peak.sv
