@@ -76,6 +76,10 @@ module lh_aoa
   logic fetch_axi_error;
   logic wr_axi_error;
 
+  // Read handshakes of fetch, before the reset mask
+  logic fetch_arvalid;
+  logic fetch_rready;
+
   // Streams between units
   logic elem_valid;
   logic elem_ready;
@@ -142,7 +146,7 @@ module lh_aoa
       .i_job        (job),
       .i_elem_map   (elem_map),
       .i_abort      (abort),
-      .o_axi_arvalid(o_axi_arvalid),
+      .o_axi_arvalid(fetch_arvalid),
       .i_axi_arready(i_axi_arready),
       .o_axi_arid   (o_axi_arid),
       .o_axi_araddr (o_axi_araddr),
@@ -150,7 +154,7 @@ module lh_aoa
       .o_axi_arsize (o_axi_arsize),
       .o_axi_arburst(o_axi_arburst),
       .i_axi_rvalid (i_axi_rvalid),
-      .o_axi_rready (o_axi_rready),
+      .o_axi_rready (fetch_rready),
       .i_axi_rid    (i_axi_rid),
       .i_axi_rdata  (i_axi_rdata),
       .i_axi_rresp  (i_axi_rresp),
@@ -166,6 +170,11 @@ module lh_aoa
       .o_end        (fetch_end),
       .o_axi_error  (fetch_axi_error)
   );
+
+  // The fetch handshakes come from gated flops, which hold whatever they
+  // powered up with until the first reset edge, so the reset masks them.
+  assign o_axi_arvalid = fetch_arvalid && i_rst_n;
+  assign o_axi_rready  = fetch_rready && i_rst_n;
 
   lh_aoa_snap u_snap (
       .i_clk       (gclk),
