@@ -285,3 +285,5 @@ The final header goes out once the check and end records are in, every
 expected result has been written (or the job was aborted) and no response is
 outstanding. Its word 2 is the number of entries issued, which after an
 abort is the number whose burst had started.
+An abort that arrives once the final header has been issued is ignored, so
+``LAST_FLAGS`` always matches the header in memory.

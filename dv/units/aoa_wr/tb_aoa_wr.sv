@@ -115,6 +115,7 @@ module tb_aoa_wr;
   int hold_first_b = 0;
   int error_burst[$];
   bit error_final_header = 1'b0;
+  bit final_seen = 1'b0;
 
   // Memory model state
   typedef struct {
@@ -153,6 +154,7 @@ module tb_aoa_wr;
         b.error = 1'b0;
         foreach (error_burst[i]) if (error_burst[i] == bursts.size()) b.error = 1'b1;
         if (error_final_header && awaddr == job.result && bursts.size() > 0) b.error = 1'b1;
+        if (awaddr == job.result && bursts.size() > 0) final_seen = 1'b1;
         expect_that(awid == AXI_ID_WRITE, "write ID not 0");
         expect_that(awsize == 3'd4 && awburst == 2'b01, "burst not INCR of 16-byte beats");
         expect_that(b.beats <= 16, $sformatf("burst of %0d beats", b.beats));
@@ -280,6 +282,7 @@ module tb_aoa_wr;
     flagged_pulses = 0;
     error_pulses = 0;
     done_count = 0;
+    final_seen = 1'b0;
     job = '0;
     job.result = result_addr;
     job.cap = 11'(cap);
@@ -593,6 +596,21 @@ module tb_aoa_wr;
       expect_that(entry_pulses < 200, "abort wrote every entry");
     end
     hold_first_b  = 0;
+    b_latency_max = 20;
+
+    // After the final header's address: the job ends as written, without ABORTED
+    b_latency_max = 30;
+    start_job(40'h00_3002_0000, 1024);
+    c = make_check(12);
+    send_check(c);
+    send_results(12);
+    send_end('0);
+    while (!final_seen) tick();
+    abort = 1'b1;
+    tick();
+    abort = 1'b0;
+    wait_done();
+    check_list(c, '0, 1'b0, 1'b1);
     b_latency_max = 20;
 
     // Next job is clean
