@@ -183,6 +183,8 @@ module lh_aoa_fetch
   logic grant;
   request_t req_nxt;
   logic [ADDR_W-1:0] hdr_addr;
+  logic [ADDR_W-1:0] addr_sum;
+  logic unused_addr_bits;
 
   // Read return
   logic rready_r;
@@ -315,12 +317,16 @@ module lh_aoa_fetch
   always_ff @(posedge i_clk) begin
     if (grant) req_r <= req_nxt;
     if (req_move) begin
-      ar_addr_r <= req_r.base + ADDR_W'(req_r.offset);
+      // Element reads fetch the whole beat and pick the cell by word
+      ar_addr_r <= {addr_sum[ADDR_W-1:4], 4'h0};
       ar_len_r <= req_r.len;
       ar_tag_r.kind <= req_r.kind;
       ar_tag_r.word <= req_r.word;
     end
   end
+
+  assign addr_sum = req_r.base + ADDR_W'(req_r.offset);
+  assign unused_addr_bits = ^addr_sum[3:0];
 
   assign o_axi_arvalid = ar_valid_r;
   assign o_axi_arid = AXI_ID_READ;
