@@ -438,8 +438,11 @@ module tb_aoa_fetch;
       entry_addr = job.list + ADDR_W'(HDR_BYTES + ENTRY_BYTES * i);
       row = 16'($urandom_range(ROWS - 1, 0));
       doppler = 16'($urandom_range(c.m - 1, 0));
-      if (i == c.bad_row_entry) row = 16'($urandom_range(65535, ROWS));
-      if (i == c.bad_doppler_entry) doppler = 16'($urandom_range(65535, c.m));
+      // Out of range by one in half the cases
+      if (i == c.bad_row_entry)
+        row = $urandom_range(1, 0) ? 16'(ROWS) : 16'($urandom_range(65535, ROWS));
+      if (i == c.bad_doppler_entry)
+        doppler = $urandom_range(1, 0) ? 16'(c.m) : 16'($urandom_range(65535, c.m));
       put_word(entry_addr, {doppler, row});
       for (int w = 1; w < 4; w++) put_word(entry_addr + ADDR_W'(4 * w), $urandom);
       if (i == c.list_err_entry)
@@ -668,15 +671,62 @@ module tb_aoa_fetch;
       end
       if (got_elems[index] != exp_elems[index]) begin
         fail($sformatf(
-             "job %0d: element record %0d is %p, expected %p",
+             "job %0d: element record %0d is %s, expected %s",
              job_number,
              index,
-             got_elems[index],
-             exp_elems[index]
+             show_elem(
+                 got_elems[index]
+             ),
+             show_elem(
+                 exp_elems[index]
+             )
              ));
         break;
       end
     end
+  endfunction
+
+  function automatic string show_check(lh_aoa_check_t value);
+    return $sformatf(
+        "{headers_only %0d axi_error %0d mismatch %0d overflow %0d list_axi_error %0d list_overflow %0d seq %h count %0d entries %0d m %0d range_start %0d time %h}",
+        value.headers_only,
+        value.axi_error,
+        value.mismatch,
+        value.overflow,
+        value.list_axi_error,
+        value.list_overflow,
+        value.seq,
+        value.list_count,
+        value.entries,
+        value.m,
+        value.range_start,
+        value.time_stamp
+    );
+  endfunction
+
+  function automatic string show_end(lh_aoa_fetch_end_t value);
+    return $sformatf(
+        "{aborted %0d axi_error %0d format %0d stale %0d}",
+        value.aborted,
+        value.axi_error,
+        value.format,
+        value.stale
+    );
+  endfunction
+
+  function automatic string show_elem(lh_aoa_elem_t value);
+    return $sformatf(
+        "{entry %0d position %h entry_error %0d format %0d skip %0d element %0d last %0d error %0d cell %h}",
+        value.tag.entry,
+        value.tag.position,
+        value.tag.entry_error,
+        value.tag.format,
+        value.tag.skip,
+        value.element,
+        value.last,
+        value.error,
+        value.value
+    );
   endfunction
 
   function automatic void check_common();
@@ -828,13 +878,23 @@ module tb_aoa_fetch;
       lh_aoa_check_t seen;
       seen = got_checks[0];
       if (!seen.headers_only || seen.entries != 0 || seen.mismatch)
-        fail($sformatf("job %0d: check after an early abort %p", job_number, seen));
+        fail($sformatf("job %0d: check after an early abort %s", job_number, show_check(seen)));
       if (seen.seq != 0 && (seen.seq != exp_check.seq || seen.time_stamp != exp_check.time_stamp ||
                             seen.m != exp_check.m))
-        fail($sformatf("job %0d: check fields %p not from the list header", job_number, seen));
+        fail($sformatf(
+             "job %0d: check fields %s not from the list header", job_number, show_check(seen)));
     end
     if (got_checks.size() == 1 && phase >= AB_CHECK && got_checks[0] != exp_check)
-      fail($sformatf("job %0d: check %p, expected %p", job_number, got_checks[0], exp_check));
+      fail($sformatf(
+           "job %0d: check %s, expected %s",
+           job_number,
+           show_check(
+               got_checks[0]
+           ),
+           show_check(
+               exp_check
+           )
+           ));
     // The second header read starts only after every element read has returned
     if (phase == AB_SECOND) begin
       int element_reads;
@@ -897,9 +957,19 @@ module tb_aoa_fetch;
       check_abort(d.abort_phase);
     end else begin
       if (got_checks.size() == 1 && got_checks[0] != exp_check)
-        fail($sformatf("job %0d: check %p, expected %p", job_number, got_checks[0], exp_check));
+        fail($sformatf(
+             "job %0d: check %s, expected %s",
+             job_number,
+             show_check(
+                 got_checks[0]
+             ),
+             show_check(
+                 exp_check
+             )
+             ));
       if (got_ends.size() == 1 && got_ends[0] != exp_end)
-        fail($sformatf("job %0d: end %p, expected %p", job_number, got_ends[0], exp_end));
+        fail($sformatf(
+             "job %0d: end %s, expected %s", job_number, show_end(got_ends[0]), show_end(exp_end)));
     end
     check_reads(!aborted && !exp_check.headers_only, aborted);
     check_elems(aborted);
@@ -1006,6 +1076,7 @@ module tb_aoa_fetch;
           d = random_desc();
           d.abort_phase = n % 6;
           d.cfg.count = $urandom_range(40, 8);
+          d.cfg.cap = ENTRY_MAX;
           if (d.abort_phase == AB_FAILED) d.cfg.mutation = MUT_CHAN_TIME_LO;
           plan.push_back(d);
           // A clean job after each abort
