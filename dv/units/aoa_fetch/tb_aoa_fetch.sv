@@ -207,6 +207,10 @@ module tb_aoa_fetch;
         outstanding_at_end = outstanding;
       end
       if (abort) arvalid_at_abort = arvalid;
+    end else begin
+      // The memory model drops every burst in reset
+      outstanding  = 0;
+      burst_failed = 1'b0;
     end
   end
 
@@ -772,6 +776,7 @@ module tb_aoa_fetch;
     int rewrite;
     int abort_phase;
     bit paced;
+    bit reset_mid;
     int elem_ready_pct;
     int check_ready_pct;
     int end_ready_pct;
@@ -789,6 +794,7 @@ module tb_aoa_fetch;
     d.rewrite = RW_NONE;
     d.abort_phase = AB_NONE;
     d.paced = 1'b0;
+    d.reset_mid = 1'b0;
     d.elem_ready_pct = 100;
     d.check_ready_pct = 100;
     d.end_ready_pct = 100;
@@ -912,6 +918,22 @@ module tb_aoa_fetch;
     end
   endfunction
 
+  // Reset of the unit and the memory model at a random point of a job
+  task automatic reset_in_job();
+    repeat ($urandom_range(1500, 5)) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat ($urandom_range(
+        4, 2
+    )) begin
+      @(negedge clk);
+      if (arvalid || rready || elem_valid || check_valid || end_valid || axi_error)
+        fail("an output is active in reset");
+    end
+    u_mem.clear_error_ranges();
+    rst_n = 1'b1;
+  endtask
+
   // One job run to its end, every read and record checked
   task automatic run_one(job_desc_t d);
     bit aborted;
@@ -950,6 +972,10 @@ module tb_aoa_fetch;
         abort_in_phase(d.abort_phase);
       end
     join
+    if (d.reset_mid) begin
+      reset_in_job();
+      return;
+    end
     wait_end(aborted ? 20000 : 400000);
 
     check_common();
@@ -1082,6 +1108,18 @@ module tb_aoa_fetch;
           // A clean job after each abort
           d = random_desc();
           d.cfg.count = $urandom_range(10, 1);
+          plan.push_back(d);
+        end
+      end
+      "reset": begin
+        for (int n = 0; n < 8; n++) begin
+          d = random_desc();
+          d.cfg.count = $urandom_range(40, 0);
+          d.reset_mid = 1'b1;
+          plan.push_back(d);
+          // A clean job after each reset
+          d = random_desc();
+          d.cfg.count = $urandom_range(20, 1);
           plan.push_back(d);
         end
       end

@@ -31,3 +31,8 @@ aoa_fetch_abort_SEED := 5
 TESTS += aoa_fetch_throughput
 aoa_fetch_throughput_TOP := tb_aoa_fetch
 aoa_fetch_throughput_ARGS := +test=throughput
+
+TESTS += aoa_fetch_reset
+aoa_fetch_reset_TOP := tb_aoa_fetch
+aoa_fetch_reset_ARGS := +test=reset
+aoa_fetch_reset_SEED := 9
