@@ -318,7 +318,8 @@ header has ``VALID`` clear and words 2, 3 and 8 zero, and the other words as
 in the final header. The final header has ``VALID`` set. Software reads the
 header, and if ``VALID`` is set with the expected sequence number and time
 stamp, the entries belong to it. ``OVERFLOW`` is set when the list count is
-above ``CAP``. Words taken from a list header that could not be read, or that
+above ``CAP`` in a job that passed its header check, and never with
+``HEADERS_ONLY``, because such a job drops no entry. Words taken from a list header that could not be read, or that
 was never read because the job was aborted first, are zero.
 
 A failed write of a result entry or of the opening header is not retried,
