@@ -78,9 +78,9 @@ the data returns, against the list header's ``M``, ``RANGE_START`` and time
 stamp, which arrive first. Once all 20 beats are in, the check record is
 built. An error response on any beat sets ``axi_error`` and ``headers_only``
 and leaves ``mismatch`` clear. The list header fields are zero when the list
-header itself got an error response. ``overflow`` and the two copied list
-flags are taken from a readable list header even when the job ends as
-headers only.
+header itself got an error response. The two copied list flags are taken
+from a readable list header even when the job ends as headers only, but
+``overflow`` is set only in a job that passed the check.
 
 After the last element read has returned (no burst outstanding and every
 entry taken from the FIFO), the same five headers are read again. ``stale``

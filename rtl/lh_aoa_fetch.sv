@@ -486,7 +486,7 @@ module lh_aoa_fetch
     check.axi_error = hdr_err_r;
     check.mismatch = !aborted && !hdr_err_r && bad_r;
     if (list_ok) begin
-      check.overflow = list_count_r > 32'(i_job.cap);
+      check.overflow = !failed && list_count_r > 32'(i_job.cap);
       check.list_axi_error = list_flags_r[SRC_FLAG_AXI_ERROR];
       check.list_overflow = list_flags_r[SRC_FLAG_OVERFLOW];
       check.seq = list_seq_r;

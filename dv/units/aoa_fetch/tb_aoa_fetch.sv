@@ -422,7 +422,7 @@ module tb_aoa_fetch;
       exp_check.m = 10'(list_m);
       exp_check.range_start = 10'(c.range_start);
       exp_check.time_stamp = c.time_stamp;
-      exp_check.overflow = list_count > c.cap;
+      exp_check.overflow = !exp_check.headers_only && list_count > c.cap;
       exp_check.list_axi_error = c.list_flags[SRC_FLAG_AXI_ERROR];
       exp_check.list_overflow = c.list_flags[SRC_FLAG_OVERFLOW];
       if (!exp_check.headers_only)
