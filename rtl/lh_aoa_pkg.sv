@@ -154,10 +154,10 @@ package lh_aoa_pkg;
     logic list_axi_error;
     logic list_overflow;
     logic [SEQ_W-1:0] seq;
-    logic [COUNT_W-1:0] list_count;
+    logic [31:0] list_count;
     logic [COUNT_W-1:0] entries;
-    logic [9:0] m;
-    logic [9:0] range_start;
+    logic [31:0] m;
+    logic [31:0] range_start;
     logic [TIME_W-1:0] time_stamp;
   } lh_aoa_check_t;
 
