@@ -490,9 +490,9 @@ module lh_aoa_fetch
       check.list_axi_error = list_flags_r[SRC_FLAG_AXI_ERROR];
       check.list_overflow = list_flags_r[SRC_FLAG_OVERFLOW];
       check.seq = list_seq_r;
-      check.list_count = COUNT_W'(list_count_r);
-      check.m = 10'(list_m_r);
-      check.range_start = 10'(list_range_r);
+      check.list_count = list_count_r;
+      check.m = list_m_r;
+      check.range_start = list_range_r;
       check.time_stamp = list_time_r;
       if (!failed) check.entries = check.overflow ? i_job.cap : COUNT_W'(list_count_r);
     end
@@ -612,8 +612,8 @@ module lh_aoa_fetch
       entry_left_r <= check_r.entries;
       entry_addr_r <= i_job.list + ADDR_W'(HDR_BYTES);
       unique case (check_r.m)
-        10'd256: m_sel_r <= M_256;
-        10'd512: m_sel_r <= M_512;
+        32'd256: m_sel_r <= M_256;
+        32'd512: m_sel_r <= M_512;
         default: m_sel_r <= M_128;
       endcase
     end else if (grant_entry) begin

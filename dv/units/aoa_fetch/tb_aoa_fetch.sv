@@ -270,7 +270,7 @@ module tb_aoa_fetch;
     int elem_err_element;
     int bad_row_entry;
     int bad_doppler_entry;
-    bit ragged;
+    int bad_count;
   } job_cfg_t;
 
   job_cfg_t cfg;
@@ -306,7 +306,8 @@ module tb_aoa_fetch;
     c.elem_err_element = 0;
     c.bad_row_entry = -1;
     c.bad_doppler_entry = -1;
-    c.ragged = 1'b0;
+    // Above the limit by one or far above it
+    c.bad_count = $urandom_range(1, 0) ? ENTRY_MAX + 1 : $urandom_range(100000, 2048);
     return c;
   endfunction
 
@@ -356,7 +357,7 @@ module tb_aoa_fetch;
       MUT_LIST_VALID: words[HW_LIST_FLAGS][SRC_FLAG_VALID] = 1'b0;
       MUT_LIST_HEADERS_ONLY: words[HW_LIST_FLAGS][SRC_FLAG_HEADERS_ONLY] = 1'b1;
       MUT_LIST_ABORTED: words[HW_LIST_FLAGS][SRC_FLAG_ABORTED] = 1'b1;
-      MUT_LIST_COUNT: words[HW_LIST_COUNT] = 32'(ENTRY_MAX + 1);
+      MUT_LIST_COUNT: words[HW_LIST_COUNT] = 32'(c.bad_count);
       MUT_LIST_M_64: words[HW_LIST_M] = 32'd64;
       MUT_LIST_M_1024: words[HW_LIST_M] = 32'd1024;
       MUT_LIST_M_384: words[HW_LIST_M] = 32'd384;
@@ -414,13 +415,13 @@ module tb_aoa_fetch;
     if (list_ok) begin
       int list_count;
       int list_m;
-      list_count = (c.mutation == MUT_LIST_COUNT) ? ENTRY_MAX + 1 : c.count;
+      list_count = (c.mutation == MUT_LIST_COUNT) ? c.bad_count : c.count;
       list_m = c.mutation == MUT_LIST_M_64 ? 64 : c.mutation == MUT_LIST_M_1024 ? 1024 :
           c.mutation == MUT_LIST_M_384 ? 384 : c.m;
       exp_check.seq = c.seq;
-      exp_check.list_count = COUNT_W'(list_count);
-      exp_check.m = 10'(list_m);
-      exp_check.range_start = 10'(c.range_start);
+      exp_check.list_count = 32'(list_count);
+      exp_check.m = 32'(list_m);
+      exp_check.range_start = c.range_start;
       exp_check.time_stamp = c.time_stamp;
       exp_check.overflow = !exp_check.headers_only && list_count > c.cap;
       exp_check.list_axi_error = c.list_flags[SRC_FLAG_AXI_ERROR];
