@@ -75,7 +75,7 @@ For each entry the fetch unit sends the snapshot unit 16 element records
 (``lh_aoa_elem_t``) in element order, the last with ``last`` set, each with
 the entry tag (``lh_aoa_tag_t``: entry index, the entry's word 0, and its
 ``entry_error`` and ``format`` flags). A failed element read has ``error``
-set and the cell ``(0, 0, -128)``. An entry that reads no element
+set and the value ``(0, 0, -128)``. An entry that reads no element
 (``entry_error`` or ``format``) sends one record with ``skip`` and ``last``
 set, and it passes the snapshot, beamformer and peak units as a token that
 takes at most the time of a normal entry, so that results stay in list order.

@@ -184,7 +184,7 @@ package lh_aoa_pkg;
     logic [ELEM_W-1:0] element;
     logic last;
     logic error;
-    lh_aoa_cell_t cell;
+    lh_aoa_cell_t value;
   } lh_aoa_elem_t;
 
   // Calibrated snapshot of one entry, snapshot to beamformer
