@@ -137,7 +137,10 @@ module lh_aoa_beam
       el_run_nxt   = 1'b1;
       el_index_nxt = '0;
     end else if (el_end) begin
-      el_run_nxt = 1'b0;
+      // Straight on to the other half when it is ready, to keep 256 clocks
+      // an entry
+      el_run_nxt = half_full_r[!el_half_r];
+      el_index_nxt = '0;
       el_half_nxt = !el_half_r;
       half_full_nxt[el_half_r] = 1'b0;
     end else if (el_issue) begin
