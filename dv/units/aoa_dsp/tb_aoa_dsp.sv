@@ -341,6 +341,13 @@ module tb_aoa_dsp;
   int gap_percent = 0;
   int stall_percent = 0;
   int dropped = 0;
+  int hits_saturated = 0;
+  int hits_underflow = 0;
+  int hits_invisible = 0;
+  int hits_visible = 0;
+  int hits_skip = 0;
+  int hits_elem_error = 0;
+  int hits_wrapped = 0;
   longint cycle = 0;
   longint result_cycles[$];
 
@@ -371,6 +378,16 @@ module tb_aoa_dsp;
     words = '{seen.beat[31:0], seen.beat[63:32], seen.beat[95:64], seen.beat[127:96]};
     u = words[1][15:0];
     v = words[1][31:16];
+    // What the directed tests are meant to reach
+    if (want.item.entry_error || want.item.format) hits_skip++;
+    else begin
+      if (words[2] == 32'h7F7F_FFFF) hits_saturated++;
+      if (words[2] == 32'h0 && !(want.item.failed[0] && words[3][28:24] == 5'd16)) hits_underflow++;
+      if (words[3][0]) hits_invisible++;
+      else hits_visible++;
+      if (words[3][1]) hits_elem_error++;
+      if ((words[3][19:16] == 4'd0 && u > 0) || (words[3][23:20] == 4'd0 && v > 0)) hits_wrapped++;
+    end
     if (seen.beat !== want.beat) begin
       $error("entry %0d: result %h, reference %h", want.item.entry, seen.beat, want.beat);
       errors++;
@@ -852,6 +869,13 @@ module tb_aoa_dsp;
     end
   endtask
 
+  task automatic require(bit reached, string what);
+    if (!reached) begin
+      $error("the test did not reach %s", what);
+      errors++;
+    end
+  endtask
+
   string test;
   int seed;
   int limit;
@@ -913,6 +937,18 @@ module tb_aoa_dsp;
     drain();
 
     $display("checked %0d result entries, %0d dropped by abort", checked, dropped);
+    $display("saturated %0d, zero power %0d, invisible %0d, visible %0d, skipped %0d, %s %0d, %s %0d",
+             hits_saturated, hits_underflow, hits_invisible, hits_visible, hits_skip,
+             "element errors", hits_elem_error, "wrapped", hits_wrapped);
+    case (test)
+      "random": require(hits_skip > 0 && hits_elem_error > 0, "skipped entries and element errors");
+      "alias": require(hits_wrapped > 0, "a refined point wrapped past u = -1");
+      "edge": require(hits_invisible > 0 && hits_visible > 0, "visible and invisible results");
+      "failed": require(hits_elem_error > 0 && hits_invisible > 0, "failed elements");
+      "exponents": require(hits_saturated > 0 && hits_underflow > 0, "saturated and zero powers");
+      "abort": require(dropped > 0, "entries dropped by abort");
+      default: ;
+    endcase
     if (checked == 0) begin
       $error("no result checked");
       errors++;
