@@ -32,7 +32,7 @@ module lh_aoa_peak
   localparam int PROD_W = NT_W + RECIP_W + 1;
   localparam int PROD_FRAC_W = 20;
   localparam int FIT_STAGES = 7;
-  localparam int STEP_W = 4;
+  localparam int STEP_W = 5;
   localparam int FLOAT_EXP_W = 11;
   localparam int FLOAT_BIAS = 127;
   localparam int FLOAT_MIN_EXP = -126;
@@ -44,14 +44,14 @@ module lh_aoa_peak
   // Fit sequence steps: four neighbour reads, the u fit entering the
   // pipeline once its two neighbours are in, then the v fit, and the
   // direction, square and result stages behind the last offset.
-  localparam logic [STEP_W-1:0] STEP_READ_U_LOW = 4'd0;
-  localparam logic [STEP_W-1:0] STEP_READ_U_HIGH = 4'd1;
-  localparam logic [STEP_W-1:0] STEP_READ_V_LOW = 4'd2;
-  localparam logic [STEP_W-1:0] STEP_READ_V_HIGH = 4'd3;
-  localparam logic [STEP_W-1:0] STEP_FIT_U = 4'd3;
-  localparam logic [STEP_W-1:0] STEP_RELEASE = 4'd4;
-  localparam logic [STEP_W-1:0] STEP_FIT_V = 4'd5;
-  localparam logic [STEP_W-1:0] STEP_DONE = STEP_FIT_V + STEP_W'(FIT_STAGES + 3);
+  localparam logic [STEP_W-1:0] STEP_READ_U_LOW = 5'd0;
+  localparam logic [STEP_W-1:0] STEP_READ_U_HIGH = 5'd1;
+  localparam logic [STEP_W-1:0] STEP_READ_V_LOW = 5'd2;
+  localparam logic [STEP_W-1:0] STEP_READ_V_HIGH = 5'd3;
+  localparam logic [STEP_W-1:0] STEP_FIT_U = 5'd3;
+  localparam logic [STEP_W-1:0] STEP_RELEASE = 5'd4;
+  localparam logic [STEP_W-1:0] STEP_FIT_V = 5'd5;
+  localparam logic [STEP_W-1:0] STEP_DONE = STEP_FIT_V + STEP_W'(FIT_STAGES + 4);
 
   function automatic logic [LEAD_W-1:0] leading_one(input logic [DEN_W-1:0] value);
     logic [LEAD_W-1:0] position;
@@ -371,19 +371,18 @@ module lh_aoa_peak
 
   // Refined direction and visibility, settled by the last step
   logic signed [DIR_W-1:0] dir_u_r, dir_v_r;
+  logic signed [2*DIR_W-1:0] u_square_r, v_square_r;
   logic [DIR_SQ_W-1:0] dir_square_r;
-  logic signed [2*DIR_W-1:0] u_square, v_square;
 
   always_ff @(posedge i_clk) begin
     dir_u_r <= {fit_p_r, 12'h000} + 16'h8000 + offset_u_r;
     dir_v_r <= {fit_q_r, 12'h000} + 16'h8000 + offset_v_r;
   end
 
-  assign u_square = dir_u_r * dir_u_r;
-  assign v_square = dir_v_r * dir_v_r;
-
   always_ff @(posedge i_clk) begin
-    dir_square_r <= DIR_SQ_W'(u_square) + DIR_SQ_W'(v_square);
+    u_square_r   <= dir_u_r * dir_u_r;
+    v_square_r   <= dir_v_r * dir_v_r;
+    dir_square_r <= DIR_SQ_W'(u_square_r) + DIR_SQ_W'(v_square_r);
   end
 
   // Beam power as binary32, settled long before the last step
