@@ -257,12 +257,19 @@ module lh_aoa_beam
   end
 
   // Azimuth stage 4: round into the buffer
+  logic [GRID_W-1:0] az3_p;
+  logic [1:0] az3_m;
+  logic signed [AZ_W-1:0] az3_round_re, az3_round_im;
+
+  assign az3_p = az3_index_r[AZ_INDEX_W-1:2];
+  assign az3_m = az3_index_r[1:0];
+  assign az3_round_re = AZ_W'(round_twiddle(WIDE_W'(az3_re_r)));
+  assign az3_round_im = AZ_W'(round_twiddle(WIDE_W'(az3_im_r)));
+
   always_ff @(posedge i_clk) begin
     if (az3_valid_r) begin
-      b1_re_r[az3_half_r][az3_index_r[AZ_INDEX_W-1:2]][az3_index_r[1:0]] <=
-          AZ_W'(round_twiddle(WIDE_W'(az3_re_r)));
-      b1_im_r[az3_half_r][az3_index_r[AZ_INDEX_W-1:2]][az3_index_r[1:0]] <=
-          AZ_W'(round_twiddle(WIDE_W'(az3_im_r)));
+      b1_re_r[az3_half_r][az3_p][az3_m] <= az3_round_re;
+      b1_im_r[az3_half_r][az3_p][az3_m] <= az3_round_im;
     end
     az4_half_r  <= az3_half_r;
     az4_index_r <= az3_index_r;
@@ -385,11 +392,17 @@ module lh_aoa_beam
       az3_valid_r |-> !half_full_r[az3_half_r]);
   a_beam_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      o_beam_valid && !i_beam_ready |=> o_beam_valid && $stable(o_beam) && $stable(o_beam_tag));
+      o_beam_valid && !i_beam_ready |=> o_beam_valid && $stable(
+      o_beam
+  ) && $stable(
+      o_beam_tag
+  ));
   a_beam_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       o_beam_valid && i_beam_ready && !o_beam.last |=>
-      !o_beam_valid || o_beam.index == $past(o_beam.index) + 1'b1);
+      !o_beam_valid || o_beam.index == $past(
+      o_beam.index
+  ) + 1'b1);
 `endif
 
 endmodule

@@ -65,13 +65,14 @@ module lh_aoa_peak
   // Ten bits below the leading one of the denominator
   function automatic logic [RECIP_INDEX_W-1:0] table_index(input logic [DEN_W-1:0] den,
                                                            input logic [LEAD_W-1:0] lead);
-    if (lead >= LEAD_W'(RECIP_INDEX_W)) return RECIP_INDEX_W'(den >> (lead - LEAD_W'(RECIP_INDEX_W)));
+    if (lead >= LEAD_W'(RECIP_INDEX_W))
+      return RECIP_INDEX_W'(den >> (lead - LEAD_W'(RECIP_INDEX_W)));
     return RECIP_INDEX_W'(den << (LEAD_W'(RECIP_INDEX_W) - lead));
   endfunction
 
   // floor(num * 2^(14 - lead)), which fits 17 bits because |num| <= den
-  function automatic logic signed [NT_W-1:0] scale_numerator(
-      input logic signed [NUM_W-1:0] num, input logic [LEAD_W-1:0] lead);
+  function automatic logic signed [NT_W-1:0] scale_numerator(input logic signed [NUM_W-1:0] num,
+                                                             input logic [LEAD_W-1:0] lead);
     return NT_W'((NT_WIDE_W'(num) <<< NT_SHIFT) >>> lead);
   endfunction
 
@@ -171,7 +172,7 @@ module lh_aoa_peak
   logic result_valid_r;
 
   assign fit_start = !fit_run_r && half_full_r[fit_half_r];
-  assign fit_done = fit_run_r && fit_step_r == STEP_DONE && (!result_valid_r || i_result_ready);
+  assign fit_done  = fit_run_r && fit_step_r == STEP_DONE && (!result_valid_r || i_result_ready);
 
   always_comb begin
     half_full_nxt = half_full_r;
@@ -182,9 +183,9 @@ module lh_aoa_peak
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       half_full_r <= '0;
-      fit_run_r <= 1'b0;
-      fit_step_r <= '0;
-      fit_half_r <= 1'b0;
+      fit_run_r   <= 1'b0;
+      fit_step_r  <= '0;
+      fit_half_r  <= 1'b0;
     end else begin
       half_full_r <= half_full_nxt;
       if (fit_start) begin
@@ -479,7 +480,9 @@ module lh_aoa_peak
       f0_valid |-> fit_power_r >= f0_low && fit_power_r >= f0_high);
   a_result_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      o_result_valid && !i_result_ready |=> o_result_valid && $stable(o_result));
+      o_result_valid && !i_result_ready |=> o_result_valid && $stable(
+      o_result
+  ));
 `endif
 
 endmodule

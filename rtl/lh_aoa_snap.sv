@@ -99,9 +99,9 @@ module lh_aoa_snap
   logic s1_valid_r, s2_valid_r, s3_valid_r;
   logic snap_valid_r, snap_valid_nxt;
 
-  assign pipe_busy = s1_valid_r || s2_valid_r || s3_valid_r;
+  assign pipe_busy  = s1_valid_r || s2_valid_r || s3_valid_r;
   assign walk_start = !walk_r && full_r[proc_slot_r] && !snap_valid_r && !pipe_busy;
-  assign walk_done = walk_r && (walk_elem_r == ELEM_W'(NUM_ELEM - 1));
+  assign walk_done  = walk_r && (walk_elem_r == ELEM_W'(NUM_ELEM - 1));
 
   always_comb begin
     full_nxt = full_r;
@@ -157,7 +157,7 @@ module lh_aoa_snap
   lh_aoa_cal_t s1_cal_r;
   logic [ELEM_W-1:0] s1_elem_r;
 
-  assign walk_cell  = cell_r[proc_slot_r][walk_elem_r];
+  assign walk_cell = cell_r[proc_slot_r][walk_elem_r];
   assign walk_shift = (CELL_EXP_W + 1)'(emax_r[proc_slot_r]) - (CELL_EXP_W + 1)'(walk_cell.exponent);
 
   always_ff @(posedge i_clk) begin
@@ -202,12 +202,12 @@ module lh_aoa_snap
   end
 
   always_ff @(posedge i_clk) begin
-    s3_rr_r <= s2_re_r * s2_cal_r.re;
-    s3_ii_r <= s2_im_r * s2_cal_r.im;
-    s3_ri_r <= s2_re_r * s2_cal_r.im;
-    s3_ir_r <= s2_im_r * s2_cal_r.re;
-    s3_re_r <= s2_re_r;
-    s3_im_r <= s2_im_r;
+    s3_rr_r   <= s2_re_r * s2_cal_r.re;
+    s3_ii_r   <= s2_im_r * s2_cal_r.im;
+    s3_ri_r   <= s2_re_r * s2_cal_r.im;
+    s3_ir_r   <= s2_im_r * s2_cal_r.re;
+    s3_re_r   <= s2_re_r;
+    s3_im_r   <= s2_im_r;
     s3_elem_r <= s2_elem_r;
   end
 
@@ -259,7 +259,9 @@ module lh_aoa_snap
       accept && i_elem.tag.skip |-> i_elem.last && !fill_started_r);
   a_snap_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-      o_snap_valid && !i_snap_ready |=> o_snap_valid && $stable(o_snap));
+      o_snap_valid && !i_snap_ready |=> o_snap_valid && $stable(
+      o_snap
+  ));
 `endif
 
 endmodule

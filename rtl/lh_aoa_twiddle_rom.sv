@@ -3,7 +3,7 @@
 module lh_aoa_twiddle_rom
   import lh_aoa_pkg::*;
 (
-    input  logic        [           3:0] i_index,
+    input  logic        [          3:0] i_index,
     output logic signed [TWIDDLE_W-1:0] o_re,
     output logic signed [TWIDDLE_W-1:0] o_im
 );

@@ -112,7 +112,7 @@ module tb_aoa_dsp;
     for (int i = 0; i < 1024; i++) begin
       longint divisor;
       longint quotient;
-      divisor = 2049 + 2 * i;
+      divisor  = 2049 + 2 * i;
       quotient = (longint'(1) <<< 28) / divisor;
       if (2 * ((longint'(1) <<< 28) - quotient * divisor) > divisor) quotient++;
       recip[i] = quotient;
@@ -204,8 +204,8 @@ module tb_aoa_dsp;
     logic [31:0] words[4];
     bit invisible;
 
-    peak_p = 0;
-    peak_q = 0;
+    peak_p   = 0;
+    peak_q   = 0;
     words[0] = item.entry_error ? 32'h0 : item.position;
     words[1] = '0;
     words[2] = '0;
@@ -298,12 +298,12 @@ module tb_aoa_dsp;
     end
 
     // Maximum, lowest grid index first
-    best = -1;
+    best   = -1;
     best_p = 0;
     best_q = 0;
     for (int g = 0; g < 256; g++) begin
       if (power[g/16][g%16] > best) begin
-        best = power[g/16][g%16];
+        best   = power[g/16][g%16];
         best_p = g / 16;
         best_q = g % 16;
       end
@@ -357,7 +357,7 @@ module tb_aoa_dsp;
     int target_int;
     int distance;
     target_int = int'(target * 32768.0);
-    distance = (measured - target_int) % 65536;
+    distance   = (measured - target_int) % 65536;
     if (distance < 0) distance += 65536;
     if (distance > 32768) distance = 65536 - distance;
     return distance;
@@ -393,8 +393,7 @@ module tb_aoa_dsp;
       errors++;
     end
     if (seen.flagged !== (want.beat[99:96] != 0)) begin
-      $error("entry %0d: flagged %b for flags %h", want.item.entry, seen.flagged,
-             want.beat[99:96]);
+      $error("entry %0d: flagged %b for flags %h", want.item.entry, seen.flagged, want.beat[99:96]);
       errors++;
     end
     if (want.item.want_p >= 0 && int'(words[3][19:16]) != want.item.want_p) begin
@@ -415,8 +414,11 @@ module tb_aoa_dsp;
       $error("entry %0d: v %0d, expected %0d", want.item.entry, v, want.item.want_v);
       errors++;
     end
-    if (want.item.target && (wrap_distance(int'(u), want.item.target_u) > DIRECTION_BOUND ||
-                             wrap_distance(int'(v), want.item.target_v) > DIRECTION_BOUND)) begin
+    if (want.item.target && (wrap_distance(
+            int'(u), want.item.target_u
+        ) > DIRECTION_BOUND || wrap_distance(
+            int'(v), want.item.target_v
+        ) > DIRECTION_BOUND)) begin
       $error("entry %0d: (u, v) = (%0d, %0d), target (%0.4f, %0.4f)", want.item.entry, u, v,
              want.item.target_u, want.item.target_v);
       errors++;
@@ -498,12 +500,12 @@ module tb_aoa_dsp;
   function automatic entry_t plane_wave(real u, real v, int base, int spread, int noise);
     entry_t item;
     real phase0;
-    item = blank_entry();
+    item   = blank_entry();
     phase0 = 6.283185307179586 * real'($urandom_range(999)) / 1000.0;
     for (int e = 0; e < 16; e++) begin
-      int m;
-      int n;
-      int up;
+      int  m;
+      int  n;
+      int  up;
       real phase;
       real scale;
       m = e / 4;
@@ -535,8 +537,8 @@ module tb_aoa_dsp;
     int peak_p;
     int peak_q;
     item.entry = entry_count++;
-    want.item = item;
-    want.beat = reference(item, cur_cal_en, cur_cal, peak_p, peak_q);
+    want.item  = item;
+    want.beat  = reference(item, cur_cal_en, cur_cal, peak_p, peak_q);
     expected.push_back(want);
     if (item.entry_error || item.format) begin
       lh_aoa_elem_t record;
@@ -627,7 +629,9 @@ module tb_aoa_dsp;
   task automatic run_random(int count);
     for (int index = 0; index < count; index++) begin
       entry_t item;
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0: item = random_cells($urandom_range(40) - 20, $urandom_range(12));
         1: begin
           item = blank_entry();
@@ -635,8 +639,18 @@ module tb_aoa_dsp;
           item.format = !item.entry_error;
         end
         default: begin
-          item = plane_wave(random_direction(), random_direction(), $urandom_range(60) - 30,
-                            $urandom_range(3), $urandom_range(8));
+          item = plane_wave(
+              random_direction(),
+              random_direction(),
+              $urandom_range(
+                  60
+              ) - 30,
+              $urandom_range(
+                  3
+              ),
+              $urandom_range(
+                  8)
+          );
           if ($urandom_range(7) == 0) item.failed[$urandom_range(15)] = 1'b1;
         end
       endcase
@@ -708,9 +722,9 @@ module tb_aoa_dsp;
       entry_t item;
       real angle;
       real radius;
-      angle = 6.283185307179586 * real'($urandom_range(999)) / 1000.0;
+      angle  = 6.283185307179586 * real'($urandom_range(999)) / 1000.0;
       radius = 0.9 + 0.2 * real'($urandom_range(100)) / 100.0;
-      item = plane_wave(radius * $cos(angle), radius * $sin(angle), 0, 1, 2);
+      item   = plane_wave(radius * $cos(angle), radius * $sin(angle), 0, 1, 2);
       send_paced(item);
     end
     begin
@@ -852,7 +866,7 @@ module tb_aoa_dsp;
     longint first;
     longint span;
     int count;
-    gap_percent = 0;
+    gap_percent   = 0;
     stall_percent = 0;
     result_cycles.delete();
     run_random(40);
@@ -860,7 +874,7 @@ module tb_aoa_dsp;
     // the first few entries fill the pipeline
     count = result_cycles.size() - 8;
     first = result_cycles[8];
-    span = result_cycles[result_cycles.size()-1] - first;
+    span  = result_cycles[result_cycles.size()-1] - first;
     $display("rate: %0d clocks for %0d entries, %0.1f clocks an entry", span, count - 1,
              real'(span) / real'(count - 1));
     if (span > longint'(count - 1) * 256) begin
@@ -937,9 +951,10 @@ module tb_aoa_dsp;
     drain();
 
     $display("checked %0d result entries, %0d dropped by abort", checked, dropped);
-    $display("saturated %0d, zero power %0d, invisible %0d, visible %0d, skipped %0d, %s %0d, %s %0d",
-             hits_saturated, hits_underflow, hits_invisible, hits_visible, hits_skip,
-             "element errors", hits_elem_error, "wrapped", hits_wrapped);
+    $display(
+        "saturated %0d, zero power %0d, invisible %0d, visible %0d, skipped %0d, %s %0d, %s %0d",
+        hits_saturated, hits_underflow, hits_invisible, hits_visible, hits_skip, "element errors",
+        hits_elem_error, "wrapped", hits_wrapped);
     case (test)
       "random": require(hits_skip > 0 && hits_elem_error > 0, "skipped entries and element errors");
       "alias": require(hits_wrapped > 0, "a refined point wrapped past u = -1");
