@@ -6,9 +6,9 @@ The datapath of the estimator is three units in a row: ``lh_aoa_snap`` turns
 grid beams, and ``lh_aoa_peak`` finds and refines the peak and builds the
 result entry. The arithmetic is the one of aoa_interface.rst, section
 Numerics, bit for bit, and the stream rules and port lists are in
-aoa_microarchitecture.rst. Each unit holds two entries at most, so the three
-together hold an entry in the elevation stage, one waiting in front of it and
-one in the fit.
+aoa_microarchitecture.rst. Each unit works on two entries at a time, one
+being filled and one being worked on, so the elevation stage always finds its
+next entry waiting.
 
 Snapshot unit
 -------------
