@@ -106,6 +106,27 @@ The twiddle ROM (16 entries of two 18-bit parts) and the reciprocal table
 ``rtl/lh_aoa_twiddle_rom.sv`` and ``rtl/lh_aoa_recip_rom.sv``. Run it from
 the repository root after a change of the table definitions.
 
+Synthesis
+---------
+
+Each unit was synthesized alone with the OpenROAD flow scripts and the
+repository's ``syn/config.mk`` (``LH_UNIT`` set to the unit and the file
+list replaced by the seven datapath files), up to the floorplan. The timing
+below is at the slow corner before placement, with ideal clocks, against the
+3.255 ns clock. No placed or routed figures exist yet, and no make target runs
+this.
+
+================  =======  ==========  ===========  ====================================
+Unit              Cells    Area (um2)  Worst slack  Worst path
+================  =======  ==========  ===========  ====================================
+``lh_aoa_snap``   17,786   2,358       1.95 ns      16 x 16 calibration product, 1.28 ns
+``lh_aoa_beam``   92,169   11,810      1.50 ns      18 x 18 azimuth product, 1.75 ns
+``lh_aoa_peak``   21,670   3,701       1.76 ns      22 x 22 beam power square, 1.48 ns
+================  =======  ==========  ===========  ====================================
+
+The beamformer is the largest unit, because both stages have four complex
+multipliers and the azimuth buffer is 5,120 flops.
+
 Unit testbench
 --------------
 
