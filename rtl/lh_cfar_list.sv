@@ -81,6 +81,7 @@ module lh_cfar_list
   logic headers_only_r;
   lh_flen_e flen_r;
   logic [SEQ_W-1:0] seq_r;
+  logic [STAMP_W-1:0] stamp_r;
   logic [BIN_W-1:0] range_start_r;
   logic [DET_CAP_W-1:0] det_cap_r;
   logic [ADDR_W-1:0] region_base_r;
@@ -188,6 +189,7 @@ module lh_cfar_list
     if (frame_take) begin
       flen_r        <= i_frame.flen;
       seq_r         <= i_ctx_cfg[i_frame.ctx].seq;
+      stamp_r       <= i_ctx_cfg[i_frame.ctx].stamp;
       range_start_r <= i_ctx_cfg[i_frame.ctx].range_start;
       det_cap_r     <= i_ctx_cfg[i_frame.ctx].cfar.det_cap;
       region_base_r <= i_list_base + ADDR_W'({i_frame.ctx, 15'h0});
@@ -416,6 +418,8 @@ module lh_cfar_list
     hdr_words[6] = 32'(range_start_r);
     hdr_words[7] = 32'(ctx_r);
     hdr_words[8] = hdr_found_r;
+    hdr_words[HDR_STAMP_WORD] = stamp_r[31:0];
+    hdr_words[HDR_STAMP_WORD+1] = stamp_r[63:32];
   end
 
 `ifndef SYNTHESIS

@@ -44,9 +44,11 @@ module lh_ctrl
     output logic            [         ADDR_W-1:0]               o_ct_base,
     output logic            [         ADDR_W-1:0]               o_map_base,
     output logic            [         ADDR_W-1:0]               o_list_base,
+    output logic            [         ADDR_W-1:0]               o_chan_base,
 
     // Framer events
-    input logic             i_frame_start,
+    input logic               i_frame_start,
+    input logic [STAMP_W-1:0] i_frame_stamp,
     input logic             i_frame_end,
     input logic [CTX_W-1:0] i_frame_end_ctx,
     input logic             i_frame_skipped,
@@ -133,7 +135,9 @@ module lh_ctrl
 
   assign o_next_flen = next_cfg.flen;
 
-  lh_ctrl_regs u_regs (
+  lh_ctrl_regs #(
+      .MAP_EXPORT_EN(MAP_EXPORT_EN)
+  ) u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_apb_psel       (i_apb_psel),
@@ -154,6 +158,7 @@ module lh_ctrl
       .o_ct_base        (o_ct_base),
       .o_map_base       (o_map_base),
       .o_list_base      (o_list_base),
+      .o_chan_base      (o_chan_base),
       .o_cg_force       (cg_force),
       .o_cycles_clear   (cycles_clear),
       .o_cycles_capture (cycles_capture),
@@ -226,6 +231,7 @@ module lh_ctrl
       .i_next_cfg         (next_cfg),
       .i_abort            (o_abort),
       .i_frame_start      (i_frame_start),
+      .i_frame_stamp      (i_frame_stamp),
       .i_frame_end        (i_frame_end),
       .i_frame_end_ctx    (i_frame_end_ctx),
       .i_sym_dropped      (i_sym_dropped),

@@ -19,7 +19,8 @@ module lh_ctrl_ctx
     input logic        i_abort,
 
     // Frame and symbol events
-    input logic             i_frame_start,
+    input logic               i_frame_start,
+    input logic [STAMP_W-1:0] i_frame_stamp,
     input logic             i_frame_end,
     input logic [CTX_W-1:0] i_frame_end_ctx,
     input logic             i_sym_dropped,
@@ -173,6 +174,7 @@ module lh_ctrl_ctx
         if (take_vec[c]) begin
           cfg_r[c] <= i_next_cfg;
           cfg_r[c].seq <= next_seq_r;
+          cfg_r[c].stamp <= i_frame_stamp;
         end
       end
     end

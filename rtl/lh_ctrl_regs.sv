@@ -9,7 +9,9 @@
 module lh_ctrl_regs
   import lh_pkg::*;
   import lh_ctrl_pkg::*;
-(
+#(
+    parameter bit MAP_EXPORT_EN = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -34,6 +36,7 @@ module lh_ctrl_regs
     output logic [         ADDR_W-1:0]               o_ct_base,
     output logic [         ADDR_W-1:0]               o_map_base,
     output logic [         ADDR_W-1:0]               o_list_base,
+    output logic [         ADDR_W-1:0]               o_chan_base,
     output logic [      NUM_GATES-1:0]               o_cg_force,
     output logic                                     o_cycles_clear,
     output logic [  NUM_CYCLE_CNT-1:0]               o_cycles_capture,
@@ -92,6 +95,8 @@ module lh_ctrl_regs
     SEL_MAP_BASE_HI,
     SEL_LIST_BASE_LO,
     SEL_LIST_BASE_HI,
+    SEL_CHAN_BASE_LO,
+    SEL_CHAN_BASE_HI,
     SEL_CFAR_CFG,
     SEL_CFAR_ALPHA,
     SEL_CFAR_RANGE,
@@ -143,6 +148,7 @@ module lh_ctrl_regs
   logic [BASE_LO_W-1:0] ct_base_r;
   logic [BASE_LO_W-1:0] map_base_r;
   logic [BASE_LO_W-1:0] list_base_r;
+  logic [BASE_LO_W-1:0] chan_base_r;
 
   logic [BIN_W-1:0] coef_index_r;
   logic coef_bank_r;
@@ -196,6 +202,8 @@ module lh_ctrl_regs
       REG_MAP_BASE_HI: d.sel = SEL_MAP_BASE_HI;
       REG_LIST_BASE_LO: d.sel = SEL_LIST_BASE_LO;
       REG_LIST_BASE_HI: d.sel = SEL_LIST_BASE_HI;
+      REG_CHAN_BASE_LO: d.sel = SEL_CHAN_BASE_LO;
+      REG_CHAN_BASE_HI: d.sel = SEL_CHAN_BASE_HI;
       REG_CFAR_CFG: d.sel = SEL_CFAR_CFG;
       REG_CFAR_ALPHA: d.sel = SEL_CFAR_ALPHA;
       REG_CFAR_RANGE: d.sel = SEL_CFAR_RANGE;
@@ -302,7 +310,9 @@ module lh_ctrl_regs
       SEL_ID, SEL_STATUS, SEL_EVENT_COUNT, SEL_FRAME_SEQ, SEL_LATENCY_LAST, SEL_LATENCY_MAX,
       SEL_CYCLES_LO, SEL_CYCLES_HI:
       read_only = 1'b1;
-      SEL_FRAME_CFG: bad_value = i_apb_pwdata[FCFG_FLEN_LSB+:2] == 2'd3;
+      SEL_FRAME_CFG:
+      bad_value = i_apb_pwdata[FCFG_FLEN_LSB+:2] == 2'd3
+          || (!MAP_EXPORT_EN && i_apb_pwdata[FCFG_CHAN_EN]);
       SEL_RANGE_START: bad_value = i_apb_pwdata[BIN_W-1:0] > BIN_W'(RANGE_START_MAX);
       SEL_DET_CAP: bad_value = i_apb_pwdata[10:0] == '0 || i_apb_pwdata[10:0] > 11'(DET_CAP_MAX);
       SEL_CFAR_CFG:
@@ -320,7 +330,7 @@ module lh_ctrl_regs
       end
       SEL_MARKER_OFFSET, SEL_CP_TABLE: refused = i_framer_running;
       SEL_CT_BASE_LO, SEL_CT_BASE_HI, SEL_MAP_BASE_LO, SEL_MAP_BASE_HI, SEL_LIST_BASE_LO,
-      SEL_LIST_BASE_HI:
+      SEL_LIST_BASE_HI, SEL_CHAN_BASE_LO, SEL_CHAN_BASE_HI:
       refused = live_in_access;
       default: ;
     endcase
@@ -376,6 +386,7 @@ module lh_ctrl_regs
         read_value[FCFG_COEF_BANK] = shadow_r.coef_bank;
         read_value[FCFG_WIN_EN] = shadow_r.win_en;
         read_value[FCFG_WIN_BANK] = shadow_r.win_bank;
+        read_value[FCFG_CHAN_EN] = shadow_r.chan_en;
       end
       SEL_RANGE_START: read_value[BIN_W-1:0] = shadow_r.range_start;
       SEL_MARKER_OFFSET: read_value[MARKER_OFFSET_W-1:0] = marker_offset_r;
@@ -387,6 +398,8 @@ module lh_ctrl_regs
       SEL_MAP_BASE_HI: read_value[7:0] = map_base_r[BASE_LO_W-1:20];
       SEL_LIST_BASE_LO: read_value[31:12] = list_base_r[19:0];
       SEL_LIST_BASE_HI: read_value[7:0] = list_base_r[BASE_LO_W-1:20];
+      SEL_CHAN_BASE_LO: read_value[31:12] = chan_base_r[19:0];
+      SEL_CHAN_BASE_HI: read_value[7:0] = chan_base_r[BASE_LO_W-1:20];
       SEL_CFAR_CFG: begin
         read_value[CCFG_MODE] = shadow_r.cfar.os_mode;
         read_value[CCFG_K_LSB+:CCFG_K_W] = shadow_r.cfar.k;
@@ -496,6 +509,7 @@ module lh_ctrl_regs
             shadow_r.coef_bank <= i_apb_pwdata[FCFG_COEF_BANK];
             shadow_r.win_en <= i_apb_pwdata[FCFG_WIN_EN];
             shadow_r.win_bank <= i_apb_pwdata[FCFG_WIN_BANK];
+            shadow_r.chan_en <= i_apb_pwdata[FCFG_CHAN_EN];
           end
           SEL_RANGE_START: shadow_r.range_start <= i_apb_pwdata[BIN_W-1:0];
           SEL_SCALE: shadow_r.scale[decode_r.index[3:0]] <= i_apb_pwdata[SCALE_W-1:0];
@@ -533,6 +547,7 @@ module lh_ctrl_regs
       ct_base_r   <= '0;
       map_base_r  <= '0;
       list_base_r <= '0;
+      chan_base_r <= '0;
       cg_force_r  <= '0;
     end else if (write) begin
       case (decode_r.sel)
@@ -545,6 +560,8 @@ module lh_ctrl_regs
         SEL_MAP_BASE_HI: map_base_r[BASE_LO_W-1:20] <= i_apb_pwdata[7:0];
         SEL_LIST_BASE_LO: list_base_r[19:0] <= i_apb_pwdata[31:12];
         SEL_LIST_BASE_HI: list_base_r[BASE_LO_W-1:20] <= i_apb_pwdata[7:0];
+        SEL_CHAN_BASE_LO: chan_base_r[19:0] <= i_apb_pwdata[31:12];
+        SEL_CHAN_BASE_HI: chan_base_r[BASE_LO_W-1:20] <= i_apb_pwdata[7:0];
         SEL_CG_CTRL: cg_force_r <= i_apb_pwdata[NUM_GATES-1:0];
         default: ;
       endcase
@@ -638,6 +655,7 @@ module lh_ctrl_regs
   assign o_ct_base = {ct_base_r, 12'd0};
   assign o_map_base = {map_base_r, 12'd0};
   assign o_list_base = {list_base_r, 12'd0};
+  assign o_chan_base = {chan_base_r, 12'd0};
   assign o_cg_force = cg_force_r;
   assign o_coef_tbl_valid = coef_valid_r;
   assign o_coef_tbl_req = tbl_req_r;

@@ -4,14 +4,18 @@
 // channels of M slow-time samples. Samples are windowed, transformed at one
 // sample per advance and squared, the four channels are summed per Doppler
 // bin, and each finished row leaves as binary32 cells in natural Doppler
-// order. The FFT, window and accumulator pipeline sits on the gated clock and
+// order. With the channel map on, every FFT output also leaves unchanged, in
+// the FFT's order, through a short queue whose room is part of the advance
+// decision. The FFT, window and accumulator pipeline sits on the gated clock and
 // advances only when a sample (or, after the last one, a flush slot) is there
 // and the accumulator bank it heads for is free. Samples wait one cycle in an
 // input slot, so the advance is decided a cycle ahead and the gate request
 // leaves a flop.
 module lh_doppler
   import lh_pkg::*;
-(
+#(
+    parameter bit CHAN_MAP_EN = 1'b1
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_test_en,
@@ -41,6 +45,11 @@ module lh_doppler
     output logic         [CELL_W-1:0] o_cell_data,
     output lh_cell_tag_t              o_cell_tag,
 
+    output logic           o_chan_valid,
+    input  logic           i_chan_ready,
+    output lh_chan_value_t o_chan_data,
+    output lh_chan_tag_t   o_chan_tag,
+
     output logic o_gate_req,
     input  logic i_gate_en,
     output logic o_busy
@@ -62,6 +71,9 @@ module lh_doppler
   localparam int CELL_TAG_W = $bits(lh_cell_tag_t);
   localparam int OUT_DEPTH = 8;
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
+  localparam int CHAN_DEPTH = 8;
+  localparam int CHAN_CW = $clog2(CHAN_DEPTH + 1);
+  localparam int CHAN_TAG_W = $bits(lh_chan_tag_t);
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -74,6 +86,8 @@ module lh_doppler
   lh_be_frame_t frame_r;
   logic win_en_r;
   logic win_bank_r;
+  logic chan_en_r;
+  logic chan_block_next;
   logic gen_r;
   logic [COUNT_W-1:0] count_r;
   logic acc_done_r;
@@ -89,6 +103,7 @@ module lh_doppler
   logic last_cell_out;
   logic cfg_win_en;
   logic cfg_win_bank;
+  logic cfg_chan_en;
 
   always_comb begin
     case (frame_r.flen)
@@ -101,10 +116,12 @@ module lh_doppler
   always_comb begin
     cfg_win_en   = 1'b0;
     cfg_win_bank = 1'b0;
+    cfg_chan_en  = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (i_frame.ctx == CTX_W'(c)) begin
         cfg_win_en   = i_ctx_cfg[c].win_en;
         cfg_win_bank = i_ctx_cfg[c].win_bank;
+        cfg_chan_en  = i_ctx_cfg[c].chan_en && CHAN_MAP_EN;
       end
     end
   end
@@ -145,7 +162,7 @@ module lh_doppler
 
   assign count_end_next = (count_r >= total) || (adv && count_r == total - 1'b1);
   assign acc_done_next = acc_done_r || acc_done;
-  assign adv_nxt = (state_r == ST_RUN) && !stall_next
+  assign adv_nxt = (state_r == ST_RUN) && !stall_next && !chan_block_next
       && (hold_valid_nxt || (count_end_next && !acc_done_next));
 
   always_ff @(posedge i_clk) begin
@@ -190,6 +207,7 @@ module lh_doppler
       frame_r <= i_frame;
       win_en_r <= cfg_win_en;
       win_bank_r <= cfg_win_bank;
+      chan_en_r <= cfg_chan_en;
     end
   end
 
@@ -374,6 +392,88 @@ module lh_doppler
       .o_count(fft_count),
       .o_gen  (fft_gen)
   );
+
+  // Channel map values. A value is pushed on each advance that carries an
+  // output of the frame, so the advance a cycle ahead is allowed only while
+  // the queue has room for it and for the one of the current advance.
+  logic [COUNT_W-1:0] fft_last_slot;
+  logic [COUNT_W-1:0] fft_pos;
+  logic fft_in_frame;
+  lh_chan_tag_t fft_tag;
+
+  always_comb begin
+    fft_tag.ctx = frame_r.ctx;
+    case (frame_r.flen)
+      FLEN_128: begin
+        fft_last_slot = COUNT_W'(127);
+        fft_tag.doppler = SYM_W'(fft_pos[6:0]);
+        fft_tag.ch = fft_pos[8:7];
+        fft_tag.bin = fft_pos[16:9];
+        fft_tag.row_last = (fft_pos[6:0] == '1);
+      end
+      FLEN_256: begin
+        fft_last_slot = COUNT_W'(255);
+        fft_tag.doppler = SYM_W'(fft_pos[7:0]);
+        fft_tag.ch = fft_pos[9:8];
+        fft_tag.bin = fft_pos[17:10];
+        fft_tag.row_last = (fft_pos[7:0] == '1);
+      end
+      default: begin
+        fft_last_slot = COUNT_W'(511);
+        fft_tag.doppler = fft_pos[8:0];
+        fft_tag.ch = fft_pos[10:9];
+        fft_tag.bin = fft_pos[18:11];
+        fft_tag.row_last = (fft_pos[8:0] == '1);
+      end
+    endcase
+    fft_tag.frame_last = fft_tag.row_last && (fft_tag.ch == '1) && (fft_tag.bin == '1);
+  end
+
+  assign fft_pos = fft_count - fft_last_slot;
+  assign fft_in_frame = (fft_gen == gen_r) && (fft_pos < total);
+
+  if (CHAN_MAP_EN) begin : g_chan
+    logic chan_push;
+    logic chan_pop;
+    logic chan_empty;
+    logic chan_full;
+    logic [CHAN_CW-1:0] chan_count;
+
+    assign chan_push = adv && chan_en_r && fft_in_frame;
+    assign chan_pop = o_chan_valid && i_chan_ready;
+    assign chan_block_next = chan_en_r && (int'(chan_count) + int'(adv) >= CHAN_DEPTH);
+
+    lh_fifo #(
+        .WIDTH(2 * CHAN_VALUE_W + CHAN_TAG_W),
+        .DEPTH(CHAN_DEPTH)
+    ) u_chan (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (chan_push),
+        .i_wdata({fft_tag, CHAN_VALUE_W'(fft_im), CHAN_VALUE_W'(fft_re)}),
+        .i_pop  (chan_pop),
+        .o_rdata({o_chan_tag, o_chan_data}),
+        .o_empty(chan_empty),
+        .o_full (chan_full),
+        .o_count(chan_count)
+    );
+
+    assign o_chan_valid = !chan_empty;
+
+`ifndef SYNTHESIS
+    a_chan_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_push |-> !chan_full)
+    else $error("lh_doppler: channel map queue overflow");
+`endif
+  end else begin : g_no_chan
+    logic unused_chan;
+
+    assign unused_chan = ^{i_chan_ready, fft_tag, fft_in_frame, chan_en_r};
+    assign chan_block_next = 1'b0;
+    assign o_chan_valid = 1'b0;
+    assign o_chan_data = '0;
+    assign o_chan_tag = '0;
+  end
 
   // Power and channel sum
   logic rd_credit;

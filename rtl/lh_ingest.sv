@@ -18,6 +18,7 @@ module lh_ingest
     input  logic [NUM_CH-1:0][63:0] i_rx_tdata,
     output logic [NUM_CH-1:0]       o_rx_tready,
     input  logic                    i_tx_marker,
+    input  logic [     STAMP_W-1:0] i_time,
 
     input logic                                         i_enable,
     input logic                                         i_abort,
@@ -29,6 +30,7 @@ module lh_ingest
     input logic     [          CTX_W-1:0]               i_ctx_next,
 
     output logic                   o_frame_start,
+    output logic [    STAMP_W-1:0] o_frame_stamp,
     output logic                   o_frame_end,
     output logic [      CTX_W-1:0] o_frame_end_ctx,
     output logic                   o_frame_skipped,
@@ -102,22 +104,25 @@ module lh_ingest
   logic [NUM_CH-1:0][SKEW_COUNT_W-1:0] skew_count;
   logic [NUM_CH-1:0][STREAM_W-1:0] skew_data;
   logic [MARK_W-1:0] mark_out;
+  logic [STAMP_W-1:0] stamp_out;
   logic join_pop;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_skew
     assign o_rx_tready[ch] = i_rst_n && !skew_full[ch];
 
+    // Channel 0 beats carry the time base of their port cycle, so a frame can
+    // be stamped with the cycle its first sample was accepted
     if (ch == 0) begin : g_marked
       lh_fifo #(
-          .WIDTH(STREAM_W + MARK_W),
+          .WIDTH(STREAM_W + MARK_W + STAMP_W),
           .DEPTH(SKEW_DEPTH)
       ) u_fifo (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_push (i_rx_tvalid[ch] && o_rx_tready[ch]),
-          .i_wdata({mark_in, i_rx_tdata[ch]}),
+          .i_wdata({i_time, mark_in, i_rx_tdata[ch]}),
           .i_pop  (join_pop),
-          .o_rdata({mark_out, skew_data[ch]}),
+          .o_rdata({stamp_out, mark_out, skew_data[ch]}),
           .o_empty(skew_empty[ch]),
           .o_full (skew_full[ch]),
           .o_count(skew_count[ch])
@@ -144,6 +149,7 @@ module lh_ingest
   logic beat_valid_r;
   logic beat_half_r;
   logic [MARK_W-1:0] beat_mark_r;
+  logic [STAMP_W-1:0] beat_stamp_r;
   logic [NUM_CH-1:0][STREAM_W-1:0] beat_r;
   logic sample_valid;
   logic sample_marked;
@@ -168,6 +174,7 @@ module lh_ingest
     if (join_pop) begin
       beat_r      <= skew_data;
       beat_mark_r <= mark_out;
+      beat_stamp_r <= stamp_out;
     end
   end
 
@@ -430,6 +437,7 @@ module lh_ingest
   // Events
   assign o_running = (state_r != ST_IDLE);
   assign o_frame_start = frame_start;
+  assign o_frame_stamp = beat_stamp_r;
   assign o_frame_skipped = frame_start && !i_ctx_free;
   assign o_skip_frame = frame_num_r + 1'b1;
   assign o_frame_end = end_ahead;

@@ -20,6 +20,7 @@ module lh_isac
     input  logic [NUM_CH-1:0][63:0] i_rx_tdata,
     output logic [NUM_CH-1:0]       o_rx_tready,
     input  logic                    i_tx_marker,
+    input  logic [     STAMP_W-1:0] i_time,
 
     // Reference stream
     input  logic        i_ref_tvalid,
@@ -89,9 +90,11 @@ module lh_isac
   logic [ADDR_W-1:0] ct_base;
   logic [ADDR_W-1:0] map_base;
   logic [ADDR_W-1:0] list_base;
+  logic [ADDR_W-1:0] chan_base;
 
   // Framer events
   logic frame_start;
+  logic [STAMP_W-1:0] frame_stamp;
   logic frame_end;
   logic [CTX_W-1:0] frame_end_ctx;
   logic frame_skipped;
@@ -166,6 +169,10 @@ module lh_isac
   logic cell_ready;
   logic [CELL_W-1:0] cell_data;
   lh_cell_tag_t cell_tag;
+  logic chan_valid;
+  logic chan_ready;
+  lh_chan_value_t chan_data;
+  lh_chan_tag_t chan_tag;
   logic map_frame_ready;
   logic map_cell_ready;
   logic map_hdr_done;
@@ -255,7 +262,9 @@ module lh_isac
       .o_ct_base          (ct_base),
       .o_map_base         (map_base),
       .o_list_base        (list_base),
+      .o_chan_base        (chan_base),
       .i_frame_start      (frame_start),
+      .i_frame_stamp      (frame_stamp),
       .i_frame_end        (frame_end),
       .i_frame_end_ctx    (frame_end_ctx),
       .i_frame_skipped    (frame_skipped),
@@ -305,6 +314,7 @@ module lh_isac
       .i_rx_tdata       (i_rx_tdata),
       .o_rx_tready      (o_rx_tready),
       .i_tx_marker      (i_tx_marker),
+      .i_time           (i_time),
       .i_enable         (enable),
       .i_abort          (abort),
       .i_marker_offset  (marker_offset),
@@ -314,6 +324,7 @@ module lh_isac
       .i_ctx_free       (ctx_free),
       .i_ctx_next       (ctx_next),
       .o_frame_start    (frame_start),
+      .o_frame_stamp    (frame_stamp),
       .o_frame_end      (frame_end),
       .o_frame_end_ctx  (frame_end_ctx),
       .o_frame_skipped  (frame_skipped),
@@ -473,7 +484,9 @@ module lh_isac
       .o_busy         (ct_busy)
   );
 
-  lh_doppler u_doppler (
+  lh_doppler #(
+      .CHAN_MAP_EN(MAP_EXPORT_EN)
+  ) u_doppler (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_test_en    (i_test_en),
@@ -496,6 +509,10 @@ module lh_isac
       .i_cell_ready (cell_ready),
       .o_cell_data  (cell_data),
       .o_cell_tag   (cell_tag),
+      .o_chan_valid (chan_valid),
+      .i_chan_ready (chan_ready),
+      .o_chan_data  (chan_data),
+      .o_chan_tag   (chan_tag),
       .o_gate_req   (doppler_gate_req),
       .i_gate_en    (doppler_gate_en),
       .o_busy       (doppler_busy)
@@ -519,7 +536,12 @@ module lh_isac
         .o_cell_ready   (map_cell_ready),
         .i_cell_data    (cell_data),
         .i_cell_tag     (cell_tag),
+        .i_chan_valid   (chan_valid),
+        .o_chan_ready   (chan_ready),
+        .i_chan_data    (chan_data),
+        .i_chan_tag     (chan_tag),
         .i_map_base     (map_base),
+        .i_chan_base    (chan_base),
         .i_ctx_cfg      (ctx_cfg),
         .i_ctx_flags    (ctx_flags),
         .i_ctx_dropped  (ctx_dropped),
@@ -542,8 +564,9 @@ module lh_isac
     logic unused_map_inputs;
 
     // Settings only the map export reads
-    assign unused_map_inputs = ^{map_base, ctx_dropped};
+    assign unused_map_inputs = ^{map_base, chan_base, ctx_dropped, chan_valid, chan_data, chan_tag};
     assign map_frame_ready = 1'b1;
+    assign chan_ready = 1'b1;
     assign map_cell_ready = 1'b1;
     assign wr_req_valid[WR_CLIENT_MAP] = 1'b0;
     assign wr_req[WR_CLIENT_MAP] = '0;

@@ -1,1 +1,2 @@
+rtl/lh_mapx_cell.sv
 rtl/lh_mapx.sv

@@ -1,11 +1,15 @@
-// Map export: writes the map rows and the map header of each frame
+// Map export: writes the map rows and the map header of each frame, and with
+// CHAN_EN the channel map rows and their header
 //
 // Cells are packed four to a beat into one of two row banks, and a full bank
-// becomes one write burst while the next row fills the other bank. Every frame
-// starts with a header write with VALID clear, sends its rows only after that
-// header's B response, and ends with the final header once every row has its B
-// response. One burst job runs at a time and feeds a short beat FIFO from the
-// bank or from the header registers, so the W beats leave without gaps.
+// becomes one write burst while the next row fills the other bank. Channel
+// map values are converted to cells and written at their natural Doppler
+// index into one of two reorder buffers of four cell-wide lanes, so a full
+// buffer reads out a beat per clock. Every frame starts with its header
+// writes with VALID clear, sends its rows only after their B responses, and
+// ends with the final headers once every row has its B response. One burst
+// job runs at a time and feeds a short beat FIFO from a bank, a buffer or the
+// header registers, so the W beats leave without gaps.
 module lh_mapx
   import lh_pkg::*;
 (
@@ -20,9 +24,14 @@ module lh_mapx
     output logic                      o_cell_ready,
     input  logic         [CELL_W-1:0] i_cell_data,
     input  lh_cell_tag_t              i_cell_tag,
+    input  logic                      i_chan_valid,
+    output logic                      o_chan_ready,
+    input  lh_chan_value_t            i_chan_data,
+    input  lh_chan_tag_t              i_chan_tag,
 
     // Settings and per-context state
     input logic            [ ADDR_W-1:0]       i_map_base,
+    input logic            [ ADDR_W-1:0]       i_chan_base,
     input lh_ctx_cfg_t     [NUM_CTX-1:0]       i_ctx_cfg,
     input lh_frame_flags_t [NUM_CTX-1:0]       i_ctx_flags,
     input logic            [NUM_CTX-1:0][15:0] i_ctx_dropped,
@@ -53,16 +62,31 @@ module lh_mapx
   localparam int FIFO_DEPTH = 4;
   localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int PENDING_W = 5;
+  localparam int LANE_DEPTH = M_MAX / CELLS_PER_BEAT;
+  localparam int LANE_AW = $clog2(LANE_DEPTH);
+  localparam int CHAN_ROW_W = CH_W + RANGE_W;
+  localparam int CHAN_TAG_W = 1 + SYM_W + CHAN_ROW_W + 2;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_OPEN,
+    S_OPEN_CHAN,
     S_OPEN_WAIT,
     S_ROWS,
     S_CLOSE,
+    S_CLOSE_CHAN,
     S_CLOSE_WAIT,
     S_DONE
   } state_e;
+
+  // Channel map cell on its way to a reorder buffer
+  typedef struct packed {
+    logic buffer;
+    logic [SYM_W-1:0] doppler;
+    logic [CHAN_ROW_W-1:0] row;
+    logic row_last;
+    logic frame_last;
+  } chan_slot_t;
 
   // Frame record and frame state
   state_e state_r;
@@ -71,9 +95,13 @@ module lh_mapx
   logic signed [EXP_W-1:0] frame_exp_r;
   logic headers_only_r;
   logic [SEQ_W-1:0] seq_r;
+  logic [STAMP_W-1:0] stamp_r;
   logic [BIN_W-1:0] range_start_r;
   logic [ADDR_W-1:0] frame_base_r;
   logic [ADDR_W-1:0] hdr_addr_r;
+  logic chan_en_r;
+  logic [ADDR_W-1:0] chan_frame_base_r;
+  logic [ADDR_W-1:0] chan_hdr_addr_r;
   logic frame_err_r;
   logic cells_done_r;
   logic frame_take;
@@ -81,6 +109,7 @@ module lh_mapx
   // Burst job
   logic job_active_r;
   logic job_header_r;
+  logic job_chan_r;
   logic job_bank_r;
   logic [AXI_LEN_W-1:0] job_len_r;
   logic [AXI_LEN_W-1:0] fetch_beat_r;
@@ -90,8 +119,11 @@ module lh_mapx
   logic req_valid_r;
   lh_axi_req_t req_r;
   logic start_open;
+  logic start_open_chan;
   logic start_close;
+  logic start_close_chan;
   logic start_row;
+  logic start_chan_row;
   logic job_start;
   logic grant;
   logic b_error;
@@ -110,15 +142,35 @@ module lh_mapx
   logic cell_row_end;
   logic cell_beat_end;
 
+  // Channel map reorder buffers
+  logic [1:0] chan_full_r;
+  logic [1:0][ADDR_W-1:0] chan_addr_r;
+  logic [1:0] chan_claimed_r;
+  logic chan_read_r;
+  logic chan_fill_r;
+  logic chan_done_r;
+  logic chan_in_done_r;
+  logic [SYM_W-1:0] chan_index_r;
+  logic chan_take;
+  logic chan_in_row_end;
+  logic chan_release;
+  chan_slot_t chan_slot_in;
+  chan_slot_t chan_slot;
+  logic chan_cell_valid;
+  logic [CELL_W-1:0] chan_cell;
+  logic chan_cell_row_end;
+
   // Beat path
   logic fetch_en;
   logic fetch_last;
   logic fetch_valid_r;
   logic fetch_header_r;
+  logic fetch_chan_r;
   logic fetch_bank_r;
   logic fetch_last_r;
   logic [AXI_DATA_W-1:0] hdr_beat_r;
   logic [1:0][AXI_DATA_W-1:0] bank_rdata;
+  logic [1:0][AXI_DATA_W-1:0] chan_rdata;
   logic [AXI_DATA_W-1:0] fifo_wdata;
   logic fifo_empty;
   logic fifo_full;
@@ -127,6 +179,7 @@ module lh_mapx
 
   // Header words
   lh_frame_flags_t close_flags;
+  logic [31:0] hdr_magic_r;
   logic [31:0] hdr_flags_r;
   logic [15:0] hdr_dropped_r;
   logic [HDR_WORDS-1:0][31:0] hdr_words;
@@ -136,11 +189,21 @@ module lh_mapx
   endfunction
 
   // Row n starts at n * M * 4 bytes
-  function automatic logic [ADDR_W-1:0] row_offset(lh_flen_e flen, logic [RANGE_W-1:0] bin);
+  function automatic logic [ADDR_W-1:0] row_offset(lh_flen_e flen, logic [CHAN_ROW_W-1:0] row);
     case (flen)
-      FLEN_128: return ADDR_W'(bin) << 9;
-      FLEN_256: return ADDR_W'(bin) << 10;
-      default:  return ADDR_W'(bin) << 11;
+      FLEN_128: return ADDR_W'(row) << 9;
+      FLEN_256: return ADDR_W'(row) << 10;
+      default:  return ADDR_W'(row) << 11;
+    endcase
+  endfunction
+
+  function automatic logic [SYM_W-1:0] natural_doppler(lh_flen_e flen, logic [SYM_W-1:0] slot);
+    logic [SYM_W-1:0] reversed;
+    for (int b = 0; b < SYM_W; b++) reversed[b] = slot[SYM_W-1-b];
+    case (flen)
+      FLEN_128: return reversed >> 2;
+      FLEN_256: return reversed >> 1;
+      default:  return reversed;
     endcase
   endfunction
 
@@ -148,9 +211,14 @@ module lh_mapx
   assign o_frame_ready = (state_r == S_IDLE);
   assign frame_take = i_frame_valid && o_frame_ready;
   assign start_open = (state_r == S_OPEN) && !job_active_r;
+  assign start_open_chan = (state_r == S_OPEN_CHAN) && !job_active_r;
   assign start_close = (state_r == S_CLOSE) && !job_active_r;
+  assign start_close_chan = (state_r == S_CLOSE_CHAN) && !job_active_r;
   assign start_row = (state_r == S_ROWS) && !job_active_r && bank_full_r[read_bank_r];
-  assign job_start = start_open || start_close || start_row;
+  assign start_chan_row = (state_r == S_ROWS) && !job_active_r && !start_row &&
+      chan_full_r[chan_read_r];
+  assign job_start = start_open || start_open_chan || start_close || start_close_chan ||
+      start_row || start_chan_row;
   assign grant = req_valid_r && i_wr_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -159,13 +227,16 @@ module lh_mapx
     end else begin
       case (state_r)
         S_IDLE: if (frame_take) state_r <= S_OPEN;
-        S_OPEN: if (!job_active_r) state_r <= S_OPEN_WAIT;
+        S_OPEN: if (!job_active_r) state_r <= chan_en_r ? S_OPEN_CHAN : S_OPEN_WAIT;
+        S_OPEN_CHAN: if (!job_active_r) state_r <= S_OPEN_WAIT;
         S_OPEN_WAIT:
         if (!job_active_r && b_pending_r == '0) state_r <= headers_only_r ? S_CLOSE : S_ROWS;
         S_ROWS:
-        if (cells_done_r && bank_full_r == '0 && !job_active_r && b_pending_r == '0)
+        if (cells_done_r && bank_full_r == '0 && (!chan_en_r || (chan_done_r && chan_full_r == '0))
+            && !job_active_r && b_pending_r == '0)
           state_r <= S_CLOSE;
-        S_CLOSE: if (!job_active_r) state_r <= S_CLOSE_WAIT;
+        S_CLOSE: if (!job_active_r) state_r <= chan_en_r ? S_CLOSE_CHAN : S_CLOSE_WAIT;
+        S_CLOSE_CHAN: if (!job_active_r) state_r <= S_CLOSE_WAIT;
         S_CLOSE_WAIT: if (!job_active_r && b_pending_r == '0) state_r <= S_DONE;
         default: state_r <= S_IDLE;
       endcase
@@ -176,9 +247,11 @@ module lh_mapx
     if (!i_rst_n) begin
       ctx_r          <= '0;
       headers_only_r <= 1'b0;
+      chan_en_r      <= 1'b0;
     end else if (frame_take) begin
       ctx_r          <= i_frame.ctx;
       headers_only_r <= i_frame.headers_only;
+      chan_en_r      <= i_ctx_cfg[i_frame.ctx].chan_en;
     end
   end
 
@@ -187,9 +260,12 @@ module lh_mapx
       flen_r        <= i_frame.flen;
       frame_exp_r   <= i_frame.frame_exp;
       seq_r         <= i_ctx_cfg[i_frame.ctx].seq;
+      stamp_r       <= i_ctx_cfg[i_frame.ctx].stamp;
       range_start_r <= i_ctx_cfg[i_frame.ctx].range_start;
       frame_base_r  <= i_map_base + ADDR_W'({i_frame.ctx, 19'h0});
       hdr_addr_r    <= i_map_base + (MAP_HDR_OFFSET | ADDR_W'({i_frame.ctx, 6'h0}));
+      chan_frame_base_r <= i_chan_base + ADDR_W'({i_frame.ctx, 21'h0});
+      chan_hdr_addr_r <= i_chan_base + (CHAN_HDR_OFFSET | ADDR_W'({i_frame.ctx, 6'h0}));
     end
   end
 
@@ -213,7 +289,7 @@ module lh_mapx
   assign o_busy = (state_r != S_IDLE);
 
   // Cells into the row banks
-  assign o_cell_ready = (state_r inside {S_OPEN, S_OPEN_WAIT, S_ROWS}) && !headers_only_r &&
+  assign o_cell_ready = (state_r inside {S_OPEN, S_OPEN_CHAN, S_OPEN_WAIT, S_ROWS}) && !headers_only_r &&
       !cells_done_r && !bank_full_r[fill_bank_r];
   assign cell_take = i_cell_valid && o_cell_ready;
   assign cell_row_end = (cell_index_r == SYM_W'(flen_symbols(flen_r) - 1));
@@ -258,7 +334,8 @@ module lh_mapx
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
         if (cell_take && cell_row_end && fill_bank_r == 1'(bank)) bank_full_r[bank] <= 1'b1;
-        else if (fetch_last && !job_header_r && job_bank_r == 1'(bank)) bank_full_r[bank] <= 1'b0;
+        else if (fetch_last && !job_header_r && !job_chan_r && job_bank_r == 1'(bank))
+          bank_full_r[bank] <= 1'b0;
       end
       if (start_row) read_bank_r <= !read_bank_r;
     end
@@ -266,7 +343,7 @@ module lh_mapx
 
   always_ff @(posedge i_clk) begin
     if (cell_take && cell_row_end)
-      bank_addr_r[fill_bank_r] <= frame_base_r + row_offset(flen_r, row_bin_r);
+      bank_addr_r[fill_bank_r] <= frame_base_r + row_offset(flen_r, CHAN_ROW_W'(row_bin_r));
   end
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
@@ -274,7 +351,7 @@ module lh_mapx
     logic read_en;
 
     assign write_en = cell_take && cell_beat_end && fill_bank_r == 1'(bank);
-    assign read_en  = fetch_en && !job_header_r && job_bank_r == 1'(bank);
+    assign read_en  = fetch_en && !job_header_r && !job_chan_r && job_bank_r == 1'(bank);
 
     lh_ram_sp #(
         .DEPTH(ROW_BEATS_MAX),
@@ -294,6 +371,114 @@ module lh_mapx
 `endif
   end
 
+  // Channel map input. A row claims a reorder buffer with its first value,
+  // and a value is taken only when its row has one, because the conversion
+  // pipeline cannot stall.
+  assign o_chan_ready = chan_en_r && (state_r inside {S_OPEN, S_OPEN_CHAN, S_OPEN_WAIT, S_ROWS}) &&
+      !headers_only_r && !chan_in_done_r && (chan_index_r != '0 || chan_claimed_r != 2'd2);
+  assign chan_take = i_chan_valid && o_chan_ready;
+  assign chan_in_row_end = (chan_index_r == SYM_W'(flen_symbols(flen_r) - 1));
+  assign chan_release = fetch_last && !job_header_r && job_chan_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_index_r   <= '0;
+      chan_in_done_r <= 1'b0;
+      chan_fill_r    <= 1'b0;
+      chan_claimed_r <= '0;
+    end else if (frame_take) begin
+      chan_index_r   <= '0;
+      chan_in_done_r <= 1'b0;
+      chan_fill_r    <= 1'b0;
+      chan_claimed_r <= '0;
+    end else begin
+      if (chan_take) begin
+        chan_index_r <= chan_in_row_end ? '0 : chan_index_r + 1'b1;
+        if (chan_in_row_end) chan_fill_r <= !chan_fill_r;
+        if (chan_in_row_end && i_chan_tag.frame_last) chan_in_done_r <= 1'b1;
+      end
+      chan_claimed_r <= chan_claimed_r + 2'(chan_take && chan_index_r == '0) - 2'(chan_release);
+    end
+  end
+
+  assign chan_slot_in.buffer = chan_fill_r;
+  assign chan_slot_in.doppler = natural_doppler(flen_r, i_chan_tag.doppler);
+  assign chan_slot_in.row = {i_chan_tag.ch, i_chan_tag.bin};
+  assign chan_slot_in.row_last = chan_in_row_end;
+  assign chan_slot_in.frame_last = i_chan_tag.frame_last;
+
+  lh_mapx_cell #(
+      .TAG_W(CHAN_TAG_W)
+  ) u_cell (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (chan_take),
+      .i_value    (i_chan_data),
+      .i_frame_exp(frame_exp_r),
+      .i_tag      (chan_slot_in),
+      .o_valid    (chan_cell_valid),
+      .o_cell     (chan_cell),
+      .o_tag      (chan_slot)
+  );
+
+  assign chan_cell_row_end = chan_cell_valid && chan_slot.row_last;
+
+  // A buffer is full from its last cell until the job has read its last beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chan_full_r <= '0;
+      chan_read_r <= 1'b0;
+      chan_done_r <= 1'b0;
+    end else if (frame_take) begin
+      chan_full_r <= '0;
+      chan_read_r <= 1'b0;
+      chan_done_r <= 1'b0;
+    end else begin
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        if (chan_cell_row_end && chan_slot.buffer == 1'(buffer)) chan_full_r[buffer] <= 1'b1;
+        else if (chan_release && job_bank_r == 1'(buffer)) chan_full_r[buffer] <= 1'b0;
+      end
+      if (start_chan_row) chan_read_r <= !chan_read_r;
+      if (chan_cell_row_end && chan_slot.frame_last) chan_done_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (chan_cell_row_end)
+      chan_addr_r[chan_slot.buffer] <= chan_frame_base_r + row_offset(flen_r, chan_slot.row);
+  end
+
+  // Reorder buffers, cell d in lane d mod 4
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_chan_buffer
+    logic read_en;
+
+    assign read_en = fetch_en && !job_header_r && job_chan_r && job_bank_r == 1'(buffer);
+
+    for (genvar lane = 0; lane < CELLS_PER_BEAT; lane++) begin : g_lane
+      logic write_en;
+
+      assign write_en = chan_cell_valid && chan_slot.buffer == 1'(buffer) &&
+          chan_slot.doppler[1:0] == 2'(lane);
+
+      lh_ram_sp #(
+          .DEPTH(LANE_DEPTH),
+          .WIDTH(CELL_W)
+      ) u_lane (
+          .i_clk  (i_clk),
+          .i_ce   (write_en || read_en),
+          .i_we   (write_en),
+          .i_addr (write_en ? chan_slot.doppler[SYM_W-1:2] : fetch_beat_r[LANE_AW-1:0]),
+          .i_wdata(chan_cell),
+          .o_rdata(chan_rdata[buffer][lane*CELL_W+:CELL_W])
+      );
+
+`ifndef SYNTHESIS
+      a_one_access :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_en && read_en));
+`endif
+    end
+  end
+
   // Header contents, taken when the header job starts
   always_comb begin
     close_flags = i_ctx_flags[ctx_r];
@@ -303,18 +488,20 @@ module lh_mapx
   end
 
   always_ff @(posedge i_clk) begin
-    if (start_open) begin
+    if (start_open || start_open_chan) begin
       hdr_flags_r   <= '0;
       hdr_dropped_r <= i_ctx_dropped[ctx_r];
-    end else if (start_close) begin
+    end else if (start_close || start_close_chan) begin
       hdr_flags_r   <= close_flags;
       hdr_dropped_r <= i_ctx_dropped[ctx_r];
     end
+    if (start_open || start_close) hdr_magic_r <= MAP_HDR_MAGIC;
+    else if (start_open_chan || start_close_chan) hdr_magic_r <= CHAN_HDR_MAGIC;
   end
 
   always_comb begin
     hdr_words    = '0;
-    hdr_words[0] = MAP_HDR_MAGIC;
+    hdr_words[0] = hdr_magic_r;
     hdr_words[1] = seq_r;
     hdr_words[2] = 32'(flen_symbols(flen_r));
     hdr_words[3] = 32'(frame_exp_r);
@@ -322,6 +509,8 @@ module lh_mapx
     hdr_words[5] = 32'(hdr_dropped_r);
     hdr_words[6] = 32'(range_start_r);
     hdr_words[7] = 32'(ctx_r);
+    hdr_words[HDR_STAMP_WORD] = stamp_r[31:0];
+    hdr_words[HDR_STAMP_WORD+1] = stamp_r[63:32];
   end
 
   // Burst job
@@ -355,11 +544,15 @@ module lh_mapx
 
   always_ff @(posedge i_clk) begin
     if (job_start) begin
-      job_header_r <= start_open || start_close;
-      job_bank_r   <= read_bank_r;
-      job_len_r    <= start_row ? row_len(flen_r) : AXI_LEN_W'(HDR_BEATS - 1);
-      req_r.addr   <= start_row ? bank_addr_r[read_bank_r] : hdr_addr_r;
-      req_r.len    <= start_row ? row_len(flen_r) : AXI_LEN_W'(HDR_BEATS - 1);
+      job_header_r <= start_open || start_close || start_open_chan || start_close_chan;
+      job_chan_r   <= start_chan_row;
+      job_bank_r   <= start_chan_row ? chan_read_r : read_bank_r;
+      job_len_r    <= (start_row || start_chan_row) ? row_len(flen_r) : AXI_LEN_W'(HDR_BEATS - 1);
+      req_r.len    <= (start_row || start_chan_row) ? row_len(flen_r) : AXI_LEN_W'(HDR_BEATS - 1);
+      if (start_row) req_r.addr <= bank_addr_r[read_bank_r];
+      else if (start_chan_row) req_r.addr <= chan_addr_r[chan_read_r];
+      else if (start_open_chan || start_close_chan) req_r.addr <= chan_hdr_addr_r;
+      else req_r.addr <= hdr_addr_r;
     end
   end
 
@@ -389,13 +582,15 @@ module lh_mapx
     else if (fetch_en) fetch_beat_r <= fetch_beat_r + 1'b1;
     if (fetch_en) begin
       fetch_header_r <= job_header_r;
+      fetch_chan_r   <= job_chan_r;
       fetch_bank_r   <= job_bank_r;
       fetch_last_r   <= fetch_last;
       hdr_beat_r     <= hdr_words[4*fetch_beat_r[1:0]+:4];
     end
   end
 
-  assign fifo_wdata = fetch_header_r ? hdr_beat_r : bank_rdata[fetch_bank_r];
+  assign fifo_wdata = fetch_header_r ? hdr_beat_r
+                    : fetch_chan_r ? chan_rdata[fetch_bank_r] : bank_rdata[fetch_bank_r];
   assign fifo_pop   = o_w_valid && i_w_ready;
 
   lh_fifo #(
@@ -452,6 +647,31 @@ module lh_mapx
     cell_take && i_cell_tag.frame_last |-> rows_in_r == (RANGE_W + 1)'(RANGE_BINS - 1));
   a_rows_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rows_in_r <= (RANGE_W + 1)'(RANGE_BINS));
+
+  // Channel map values: the FFT's order within a row, rows by bin then channel
+  logic [CHAN_ROW_W:0] chan_rows_in_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || frame_take) chan_rows_in_r <= '0;
+    else if (chan_take && chan_in_row_end) chan_rows_in_r <= chan_rows_in_r + 1'b1;
+  end
+
+  a_chan_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chan_take |-> i_chan_tag.doppler == chan_index_r && i_chan_tag.ctx == ctx_r
+        && i_chan_tag.row_last == chan_in_row_end);
+  a_chan_row_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chan_take |-> {1'b0, i_chan_tag.bin, i_chan_tag.ch} == chan_rows_in_r);
+  a_chan_frame_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chan_take && i_chan_tag.frame_last |-> chan_in_row_end
+        && chan_rows_in_r == (CHAN_ROW_W + 1)'(NUM_CH * RANGE_BINS - 1));
+  a_chan_claims :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chan_claimed_r <= 2'd2);
+  a_chan_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chan_cell_valid |-> !chan_full_r[chan_slot.buffer]);
 `endif
 
 endmodule

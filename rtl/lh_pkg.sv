@@ -32,6 +32,9 @@ package lh_pkg;
   localparam int COEF_W = 16;
   localparam int WIN_W = 16;
   localparam int CELL_W = 32;
+  localparam int STAMP_W = 64;
+  localparam int CHAN_VALUE_W = 30;
+  localparam int CHAN_MANT_W = 12;
 
   // Frames and contexts
   localparam int NUM_CTX = 3;
@@ -78,6 +81,10 @@ package lh_pkg;
   localparam int DET_CAP_MAX = 1024;
   localparam logic [31:0] MAP_HDR_MAGIC = 32'h5052_484C;
   localparam logic [31:0] LIST_HDR_MAGIC = 32'h5444_484C;
+  localparam logic [ADDR_W-1:0] CHAN_CTX_STRIDE = 40'h00_0020_0000;
+  localparam logic [ADDR_W-1:0] CHAN_HDR_OFFSET = 40'h00_0060_0000;
+  localparam logic [31:0] CHAN_HDR_MAGIC = 32'h4D43_484C;
+  localparam int HDR_STAMP_WORD = 12;
   localparam int LIST_ENTRY_BYTES = 16;
 
   // Detector limits and number formats
@@ -151,9 +158,11 @@ package lh_pkg;
     logic coef_bank;
     logic win_en;
     logic win_bank;
+    logic chan_en;
     logic [NUM_SCALES-1:0][SCALE_W-1:0] scale;
     lh_cfar_cfg_t cfar;
     logic [SEQ_W-1:0] seq;
+    logic [STAMP_W-1:0] stamp;
   } lh_ctx_cfg_t;
 
   // A framed symbol, announced by the framer and carried to the corner turn
@@ -220,6 +229,23 @@ package lh_pkg;
     logic [CFAR_SUM_W-1:0] doppler_stat;
   } lh_det_t;
 
+  // One Doppler FFT output before the magnitude, in units of the frame
+  // exponent less two, and its position in the FFT's output order
+  // (bit-reversed Doppler index)
+  typedef struct packed {
+    logic signed [CHAN_VALUE_W-1:0] q;
+    logic signed [CHAN_VALUE_W-1:0] i;
+  } lh_chan_value_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [RANGE_W-1:0] bin;
+    logic [CH_W-1:0] ch;
+    logic [SYM_W-1:0] doppler;
+    logic row_last;
+    logic frame_last;
+  } lh_chan_tag_t;
+
   // Write burst request of a DMA client
   typedef struct packed {
     logic [ADDR_W-1:0] addr;
@@ -251,6 +277,8 @@ package lh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_MAP_BASE_HI = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_LIST_BASE_LO = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_LIST_BASE_HI = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_CHAN_BASE_LO = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_CHAN_BASE_HI = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] REG_CFAR_CFG = 12'h050;
   localparam logic [APB_ADDR_W-1:0] REG_CFAR_ALPHA = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_CFAR_RANGE = 12'h058;
@@ -279,7 +307,7 @@ package lh_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CFAR_EN_LO = 12'h200;
   localparam logic [APB_ADDR_W-1:0] REG_CFAR_EN_HI = 12'h204;
 
-  localparam logic [31:0] ID_VALUE = 32'h4C48_0100;
+  localparam logic [31:0] ID_VALUE = 32'h4C48_0110;
 
   // CTRL bits
   localparam int CTRL_ENABLE = 0;
@@ -309,6 +337,7 @@ package lh_pkg;
   localparam int FCFG_COEF_BANK = 9;
   localparam int FCFG_WIN_EN = 12;
   localparam int FCFG_WIN_BANK = 13;
+  localparam int FCFG_CHAN_EN = 16;
 
   // CFAR_CFG fields
   localparam int CCFG_MODE = 0;
