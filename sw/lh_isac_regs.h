@@ -21,6 +21,8 @@
 #define LH_ISAC_MAP_BASE_HI       UINT32_C(0x03C)
 #define LH_ISAC_LIST_BASE_LO      UINT32_C(0x040)
 #define LH_ISAC_LIST_BASE_HI      UINT32_C(0x044)
+#define LH_ISAC_CHAN_BASE_LO      UINT32_C(0x048)
+#define LH_ISAC_CHAN_BASE_HI      UINT32_C(0x04C)
 #define LH_ISAC_CFAR_CFG          UINT32_C(0x050)
 #define LH_ISAC_CFAR_ALPHA        UINT32_C(0x054)
 #define LH_ISAC_CFAR_RANGE        UINT32_C(0x058)
@@ -51,7 +53,7 @@
 #define LH_ISAC_CFAR_EN_LO        UINT32_C(0x200)
 #define LH_ISAC_CFAR_EN_HI        UINT32_C(0x204)
 
-#define LH_ISAC_ID_VALUE          UINT32_C(0x4C480100)
+#define LH_ISAC_ID_VALUE          UINT32_C(0x4C480110)
 
 /* CTRL */
 #define LH_ISAC_CTRL_ENABLE       (UINT32_C(1) << 0)
@@ -86,6 +88,7 @@
 #define LH_ISAC_FRAME_CFG_COEF_BANK  (UINT32_C(1) << 9)
 #define LH_ISAC_FRAME_CFG_WIN_EN     (UINT32_C(1) << 12)
 #define LH_ISAC_FRAME_CFG_WIN_BANK   (UINT32_C(1) << 13)
+#define LH_ISAC_FRAME_CFG_CHAN_EN    (UINT32_C(1) << 16)
 
 /* RANGE_START, MARKER_OFFSET, CP_COUNT and the CP table */
 #define LH_ISAC_RANGE_START_MASK     UINT32_C(0x3FF)
@@ -181,6 +184,9 @@
 #define LH_ISAC_LIST_ENTRY_BYTES     16
 #define LH_ISAC_MAP_HDR_MAGIC        UINT32_C(0x5052484C)
 #define LH_ISAC_LIST_HDR_MAGIC       UINT32_C(0x5444484C)
+#define LH_ISAC_CHAN_CTX_STRIDE      UINT64_C(0x200000)
+#define LH_ISAC_CHAN_HDR_OFFSET      UINT64_C(0x600000)
+#define LH_ISAC_CHAN_HDR_MAGIC       UINT32_C(0x4D43484C)
 
 /* Map header words (32-bit word index) */
 #define LH_ISAC_MAP_HDR_W_MAGIC       0
@@ -191,6 +197,16 @@
 #define LH_ISAC_MAP_HDR_W_DROPPED     5
 #define LH_ISAC_MAP_HDR_W_RANGE_START 6
 #define LH_ISAC_MAP_HDR_W_CTX         7
+#define LH_ISAC_HDR_W_STAMP_LO        12
+#define LH_ISAC_HDR_W_STAMP_HI        13
+
+/* Channel map cell: (I + jQ) x 2^E, I and Q signed 12 bits, E signed 8 bits */
+#define LH_ISAC_CHAN_CELL_I_SHIFT     0
+#define LH_ISAC_CHAN_CELL_I_MASK      (UINT32_C(0xFFF) << LH_ISAC_CHAN_CELL_I_SHIFT)
+#define LH_ISAC_CHAN_CELL_Q_SHIFT     12
+#define LH_ISAC_CHAN_CELL_Q_MASK      (UINT32_C(0xFFF) << LH_ISAC_CHAN_CELL_Q_SHIFT)
+#define LH_ISAC_CHAN_CELL_E_SHIFT     24
+#define LH_ISAC_CHAN_CELL_E_MASK      (UINT32_C(0xFF) << LH_ISAC_CHAN_CELL_E_SHIFT)
 
 /* Header flags */
 #define LH_ISAC_FLAG_VALID           (UINT32_C(1) << 0)

@@ -14,6 +14,7 @@ module lh_isac
     input  logic [NUM_CH-1:0][63:0] i_rx_tdata,
     output logic [NUM_CH-1:0]       o_rx_tready,
     input  logic                    i_tx_marker,
+    input  logic [     STAMP_W-1:0] i_time,
 
     // Reference stream
     input  logic        i_ref_tvalid,
@@ -82,6 +83,7 @@ module lh_isac
       .i_rx_tdata   (i_rx_tdata),
       .o_rx_tready  (o_rx_tready),
       .i_tx_marker  (i_tx_marker),
+      .i_time       (i_time),
       .i_ref_tvalid (i_ref_tvalid),
       .o_ref_tready (o_ref_tready),
       .i_ref_tdata  (i_ref_tdata),

@@ -17,6 +17,7 @@ module tb_cfar_list;
     logic signed [EXP_W-1:0] frame_exp;
     logic headers_only;
     logic [SEQ_W-1:0] seq;
+    logic [STAMP_W-1:0] stamp;
     logic [BIN_W-1:0] range_start;
     int det_cap;
     logic [31:0] ctx_flags;
@@ -391,6 +392,8 @@ module tb_cfar_list;
       6: return 32'(f.range_start);
       7: return 32'(f.ctx);
       8: return final_header ? 32'(f.dets.size()) : 32'h0;
+      12: return f.stamp[31:0];
+      13: return f.stamp[63:32];
       default: return 32'h0;
     endcase
   endfunction
@@ -815,6 +818,7 @@ module tb_cfar_list;
     f.frame_exp = random_exp();
     f.headers_only = ($urandom_range(99, 0) < headers_only_pct);
     f.seq = $urandom;
+    f.stamp = {$urandom, $urandom};
     f.range_start = BIN_W'($urandom_range(RANGE_START_MAX, 0));
     f.ctx_flags = {27'h0, 2'b00, $urandom_range(1, 0) == 1, $urandom_range(1, 0) == 1, 1'b0} |
         (f.headers_only ? FLAG_HEADERS_ONLY : 32'h0);
@@ -848,6 +852,7 @@ module tb_cfar_list;
     // Context state is set while an earlier frame may still be running in another context
     while (sent.size() > 1) @(posedge clk);
     ctx_cfg[f.ctx].seq = f.seq;
+    ctx_cfg[f.ctx].stamp = f.stamp;
     ctx_cfg[f.ctx].range_start = f.range_start;
     ctx_cfg[f.ctx].cfar.det_cap = DET_CAP_W'(f.det_cap);
     ctx_flags[f.ctx] = lh_frame_flags_t'(f.ctx_flags);

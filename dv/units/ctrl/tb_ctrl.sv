@@ -19,6 +19,9 @@ module tb_ctrl #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // A new time stamp every cycle, so a snapshot shows the one of its frame start
+  always @(negedge clk) frame_stamp <= {$urandom, $urandom};
+
   // DUT ports
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -46,8 +49,10 @@ module tb_ctrl #(
   logic [ADDR_W-1:0] ct_base;
   logic [ADDR_W-1:0] map_base;
   logic [ADDR_W-1:0] list_base;
+  logic [ADDR_W-1:0] chan_base;
 
   logic frame_start = 1'b0;
+  logic [STAMP_W-1:0] frame_stamp = '0;
   logic frame_end = 1'b0;
   logic [CTX_W-1:0] frame_end_ctx = '0;
   logic frame_skipped = 1'b0;
@@ -122,7 +127,9 @@ module tb_ctrl #(
       .o_ct_base          (ct_base),
       .o_map_base         (map_base),
       .o_list_base        (list_base),
+      .o_chan_base        (chan_base),
       .i_frame_start      (frame_start),
+      .i_frame_stamp      (frame_stamp),
       .i_frame_end        (frame_end),
       .i_frame_end_ctx    (frame_end_ctx),
       .i_frame_skipped    (frame_skipped),

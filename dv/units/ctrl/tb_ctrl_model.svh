@@ -53,8 +53,8 @@ function automatic reg_t reg_lookup(logic [APB_ADDR_W-1:0] addr);
   else if (a == 'h01C) r.kind = K_MARKER_OFFSET;
   else if (a == 'h020) r.kind = K_CP_COUNT;
   else if (a == 'h024) r.kind = K_CG_CTRL;
-  else if (a >= 'h030 && a <= 'h044 && a % 8 == 0) r = '{K_BASE_LO, (a - 'h030) / 8};
-  else if (a >= 'h034 && a <= 'h044 && a % 8 == 4) r = '{K_BASE_HI, (a - 'h034) / 8};
+  else if (a >= 'h030 && a <= 'h04C && a % 8 == 0) r = '{K_BASE_LO, (a - 'h030) / 8};
+  else if (a >= 'h034 && a <= 'h04C && a % 8 == 4) r = '{K_BASE_HI, (a - 'h034) / 8};
   else if (a == 'h050) r.kind = K_CFAR_CFG;
   else if (a == 'h054) r.kind = K_CFAR_ALPHA;
   else if (a == 'h058) r.kind = K_CFAR_RANGE;
@@ -146,7 +146,7 @@ bit [2:0] m_cg_force;
 bit [15:0] m_marker;
 bit [6:0] m_cp_count;
 bit [7:0] m_cp_table[CP_TABLE_DEPTH];
-bit [39:0] m_base[3];
+bit [39:0] m_base[4];
 bit [9:0] m_coef_index;
 bit m_coef_bank;
 bit [8:0] m_win_index;
@@ -225,7 +225,7 @@ function automatic void model_reset();
   m_cp_count = 7'd56;
   m_cp_table[0] = 8'd136;
   for (int i = 1; i < CP_TABLE_DEPTH; i++) m_cp_table[i] = 8'd72;
-  for (int i = 0; i < 3; i++) m_base[i] = '0;
+  for (int i = 0; i < 4; i++) m_base[i] = '0;
   m_coef_index = '0;
   m_coef_bank  = 0;
   m_win_index  = '0;
@@ -295,7 +295,7 @@ function automatic bit m_access_error(bit write, reg_t r, logic [31:0] data, log
   if (strobe != 4'b1111) return 1;
   if (reg_read_only(r.kind)) return 1;
   case (r.kind)
-    K_FRAME_CFG: return data[1:0] == 2'd3;
+    K_FRAME_CFG: return data[1:0] == 2'd3 || (!MAP_EXPORT_EN && data[16]);
     K_RANGE_START: return data[9:0] > 768;
     K_DET_CAP: return data[10:0] == 0 || data[10:0] > 1024;
     K_CFAR_CFG: return cfar_cfg_refused(data);
@@ -308,7 +308,7 @@ endfunction
 function automatic bit [31:0] m_read(reg_t r);
   bit [31:0] v = '0;
   case (r.kind)
-    K_ID: v = 32'h4C48_0100;
+    K_ID: v = 32'h4C48_0110;
     K_CTRL: v = {30'd0, m_pending, m_enable};
     K_STATUS: begin
       v[0] = !framer_running && !m_any_live() && !busy && !axi_outstanding;
@@ -325,6 +325,7 @@ function automatic bit [31:0] m_read(reg_t r);
       v[9]   = m_shadow.coef_bank;
       v[12]  = m_shadow.win_en;
       v[13]  = m_shadow.win_bank;
+      v[16]  = m_shadow.chan_en;
     end
     K_RANGE_START: v[9:0] = m_shadow.range_start;
     K_MARKER_OFFSET: v[15:0] = m_marker;
@@ -375,6 +376,7 @@ function automatic void m_write(reg_t r, bit [31:0] d, ref bit commit, ref bit a
       m_shadow.coef_bank = d[9];
       m_shadow.win_en = d[12];
       m_shadow.win_bank = d[13];
+      m_shadow.chan_en = d[16];
     end
     K_RANGE_START: m_shadow.range_start = d[9:0];
     K_MARKER_OFFSET: m_marker = d[15:0];
@@ -436,7 +438,8 @@ function automatic void m_check_outputs();
   for (int i = 0; i < CP_TABLE_DEPTH; i++) begin
     if (cp_table[i] !== m_cp_table[i]) fail($sformatf("o_cp_table[%0d]", i));
   end
-  check(ct_base === m_base[0] && map_base === m_base[1] && list_base === m_base[2], "base outputs");
+  check(ct_base === m_base[0] && map_base === m_base[1] && list_base === m_base[2]
+        && chan_base === m_base[3], "base outputs");
   check(next_flen === m_next_cfg().flen, $sformatf(
         "o_next_flen %0d expected %0d", next_flen, m_next_cfg().flen));
   check(ctx_free === m_free(), "o_ctx_free");
@@ -646,6 +649,7 @@ function automatic void m_update();
     m_live[take_ctx] = 1;
     m_cfg[take_ctx] = next_cfg;
     m_cfg[take_ctx].seq = m_seq;
+    m_cfg[take_ctx].stamp = frame_stamp;
     m_map_wait[take_ctx] = MAP_EXPORT_EN;
     m_list_wait[take_ctx] = CFAR_EN;
     m_aborted[take_ctx] = m_abort;

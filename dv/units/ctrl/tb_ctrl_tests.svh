@@ -210,7 +210,7 @@ task automatic test_reset_values();
       0,
       0
   };
-  expect_read(REG_ID, 32'h4C48_0100, "ID");
+  expect_read(REG_ID, 32'h4C48_0110, "ID");
   expect_read(REG_CTRL, 32'h0, "CTRL");
   expect_read(REG_STATUS, 32'h1, "STATUS");
   expect_read(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS");
@@ -220,7 +220,7 @@ task automatic test_reset_values();
   expect_read(REG_MARKER_OFFSET, 32'h0, "MARKER_OFFSET");
   expect_read(REG_CP_COUNT, 32'd56, "CP_COUNT");
   expect_read(REG_CG_CTRL, 32'h0, "CG_CTRL");
-  for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) expect_read(12'(a), 32'h0, "base");
+  for (int a = REG_CT_BASE_LO; a <= REG_CHAN_BASE_HI; a += 4) expect_read(12'(a), 32'h0, "base");
   expect_read(REG_CFAR_CFG, CFAR_CFG_RESET_WORD, "CFAR_CFG");
   expect_read(REG_CFAR_ALPHA, 32'h0100_0200, "CFAR_ALPHA");
   expect_read(REG_CFAR_RANGE, 32'h0000_FF00, "CFAR_RANGE");
@@ -245,12 +245,12 @@ task automatic test_read_write();
     apb_write(REG_CTRL, r & 32'h1);
     apb_write(REG_IRQ_ENABLE, $urandom);
     apb_write(REG_IRQ_STATUS, $urandom);
-    apb_write(REG_FRAME_CFG, {r[31:2], 2'($urandom_range(2))});
+    apb_write(REG_FRAME_CFG, {r[31:17], r[16] && MAP_EXPORT_EN, r[15:2], 2'($urandom_range(2))});
     apb_write(REG_RANGE_START, {r[31:10], 10'($urandom_range(768))});
     apb_write(REG_MARKER_OFFSET, $urandom);
     apb_write(REG_CP_COUNT, {r[31:7], 7'($urandom_range(64, 1))});
     apb_write(REG_CG_CTRL, $urandom);
-    for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) apb_write(12'(a), $urandom);
+    for (int a = REG_CT_BASE_LO; a <= REG_CHAN_BASE_HI; a += 4) apb_write(12'(a), $urandom);
     apb_write(REG_CFAR_CFG, random_cfar_cfg());
     apb_write(REG_CFAR_ALPHA, $urandom);
     apb_write(REG_CFAR_RANGE, $urandom);
@@ -269,8 +269,19 @@ task automatic test_read_write();
   // Field masks, checked directly
   apb_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
   expect_read(REG_IRQ_ENABLE, 32'h3F, "IRQ_ENABLE mask");
-  apb_write(REG_FRAME_CFG, 32'hFFFF_FFFE);
-  expect_read(REG_FRAME_CFG, 32'h3312, "FRAME_CFG mask");
+  if (MAP_EXPORT_EN) begin
+    apb_write(REG_FRAME_CFG, 32'hFFFF_FFFE);
+    expect_read(REG_FRAME_CFG, 32'h1_3312, "FRAME_CFG mask");
+  end else begin
+    apb_write_refused(REG_FRAME_CFG, 32'hFFFF_FFFE);
+    apb_write(REG_FRAME_CFG, 32'hFFFE_FFFE);
+    expect_read(REG_FRAME_CFG, 32'h3312, "FRAME_CFG mask");
+  end
+  apb_write(REG_CHAN_BASE_LO, 32'hFFFF_FFFF);
+  expect_read(REG_CHAN_BASE_LO, 32'hFFFF_F000, "CHAN_BASE_LO mask");
+  apb_write(REG_CHAN_BASE_HI, 32'hFFFF_FFFF);
+  expect_read(REG_CHAN_BASE_HI, 32'hFF, "CHAN_BASE_HI mask");
+  if (chan_base !== 40'hFF_FFFF_F000) fail("o_chan_base does not follow the registers");
   apb_write(REG_CT_BASE_LO, 32'hFFFF_FFFF);
   expect_read(REG_CT_BASE_LO, 32'hFFFF_F000, "CT_BASE_LO mask");
   apb_write(REG_CT_BASE_HI, 32'hFFFF_FFFF);
@@ -401,7 +412,7 @@ task automatic test_refusals();
     apb_read_refused(unmapped[i]);
   end
   foreach (read_only[i]) apb_write_refused(read_only[i], 32'hFFFF_FFFF);
-  expect_read(REG_ID, 32'h4C48_0100, "ID after write");
+  expect_read(REG_ID, 32'h4C48_0110, "ID after write");
 
   // Field values out of range, and the limits that pass
   apb_write_refused(REG_FRAME_CFG, frame_cfg_word(3, 1, 1, 1, 1, 1));
@@ -440,12 +451,12 @@ task automatic test_refusals();
 
   // Buffer bases while a context is live
   start_frame(ctx);
-  for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) begin
+  for (int a = REG_CT_BASE_LO; a <= REG_CHAN_BASE_HI; a += 4) begin
     apb_write_refused(12'(a), 32'hABCD_E000);
   end
   finish_headers(ctx);
   tick();
-  for (int a = REG_CT_BASE_LO; a <= REG_LIST_BASE_HI; a += 4) apb_write(12'(a), 32'hABCD_E0FF);
+  for (int a = REG_CT_BASE_LO; a <= REG_CHAN_BASE_HI; a += 4) apb_write(12'(a), 32'hABCD_E0FF);
   expect_read(REG_MAP_BASE_LO, 32'hABCD_E000, "MAP_BASE_LO");
   expect_read(REG_MAP_BASE_HI, 32'hFF, "MAP_BASE_HI");
 endtask
@@ -1067,7 +1078,7 @@ task automatic test_reset();
   // Setup phase in the first cycle after reset
   rst_n = 1'b1;
   apb_read(REG_ID, data);
-  if (data !== 32'h4C48_0100) fail("ID read in the first cycle after reset");
+  if (data !== 32'h4C48_0110) fail("ID read in the first cycle after reset");
   if (win_valid || coef_valid) fail("table request survived reset");
   if (irq || enable) fail("outputs not reset");
   test_reset_values();

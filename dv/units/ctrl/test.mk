@@ -25,3 +25,8 @@ ctrl_frames_map_only_TOP := tb_ctrl_map_only
 ctrl_frames_map_only_ARGS := +test=frames
 ctrl_frames_list_only_TOP := tb_ctrl_list_only
 ctrl_frames_list_only_ARGS := +test=frames
+
+# Register refusals of the build without the map export (CHAN_EN)
+TESTS += ctrl_regs_list_only
+ctrl_regs_list_only_TOP := tb_ctrl_list_only
+ctrl_regs_list_only_ARGS := +test=regs

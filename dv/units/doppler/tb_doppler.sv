@@ -29,6 +29,10 @@ module tb_doppler;
   logic cell_ready = 1'b0;
   logic [CELL_W-1:0] cell_data;
   lh_cell_tag_t cell_tag;
+  logic chan_valid;
+  logic chan_ready = 1'b0;
+  lh_chan_value_t chan_data;
+  lh_chan_tag_t chan_tag;
   logic gate_req;
   logic gate_force = 1'b0;
   logic test_en = 1'b0;
@@ -61,6 +65,10 @@ module tb_doppler;
       .i_cell_ready (cell_ready),
       .o_cell_data  (cell_data),
       .o_cell_tag   (cell_tag),
+      .o_chan_valid (chan_valid),
+      .i_chan_ready (chan_ready),
+      .o_chan_data  (chan_data),
+      .o_chan_tag   (chan_tag),
       .o_gate_req   (gate_req),
       .i_gate_en    (gate_en),
       .o_busy       (busy)
@@ -79,6 +87,10 @@ module tb_doppler;
     int peak[];
     int id;
     bit exact;
+    bit chan_en;
+    real chan_re[];
+    real chan_im[];
+    real chan_bound[];
 
     function int index(int bin, int ch, int slow);
       return ((bin * NUM_CH + ch) * m) + slow;
@@ -100,6 +112,13 @@ module tb_doppler;
   real worst_ratio = 0.0;
   int in_gap_pct = 0;
   int out_stall_pct = 0;
+  int chan_pct = 0;
+  int chan_stall_pct = 0;
+  dop_frame chan_queue[$];
+  int chan_count;
+  int chan_checked = 0;
+  int chan_exact = 0;
+  real chan_worst_ratio = 0.0;
   int pace_num = 0;
   int pace_den = 0;
   bit driver_abort = 1'b0;
@@ -173,6 +192,11 @@ module tb_doppler;
     f.power = new[RANGE_BINS * f.m];
     f.bound = new[RANGE_BINS * f.m];
     f.peak = new[RANGE_BINS];
+    if (f.chan_en) begin
+      f.chan_re = new[RANGE_BINS * NUM_CH * f.m];
+      f.chan_im = new[RANGE_BINS * NUM_CH * f.m];
+      f.chan_bound = new[RANGE_BINS * NUM_CH];
+    end
     re = new[f.m];
     im = new[f.m];
     levels = (f.m == 512) ? 340.0 : 84.0;
@@ -190,6 +214,13 @@ module tb_doppler;
         fft(re, im, f.m);
         for (int d = 0; d < f.m; d++) mag[ch][d] = $sqrt(re[d] * re[d] + im[d] * im[d]);
         x_bound[ch] = 0.25 * ROOT_HALF * ((f.win_en ? f.m : 0) + levels) + (2.0 ** -14.5) * f.m * amax;
+        if (f.chan_en) begin
+          for (int d = 0; d < f.m; d++) begin
+            f.chan_re[f.index(bin, ch, d)] = re[d];
+            f.chan_im[f.index(bin, ch, d)] = im[d];
+          end
+          f.chan_bound[bin*NUM_CH+ch] = x_bound[ch];
+        end
       end
       f.peak[bin] = 0;
       for (int d = 0; d < f.m; d++) begin
@@ -234,6 +265,7 @@ module tb_doppler;
     f.m = flen_symbols(flen);
     f.win_en = win_en;
     f.win_bank = win_bank;
+    f.chan_en = ($urandom_range(0, 99) < chan_pct);
     if (headers_only) return f;
     f.exact = (scene == 6) && !win_en;
     f.xr = new[RANGE_BINS * NUM_CH * f.m];
@@ -335,6 +367,7 @@ module tb_doppler;
     // A context keeps its snapshot while its frame is live, so the
     // configuration is set only as the record is offered
     set_ctx(int'(f.rec.ctx), f.win_en, f.win_bank);
+    ctx_cfg[f.rec.ctx].chan_en = f.chan_en;
     frame_in_valid = 1'b1;
     frame_in = f.rec;
     do @(negedge clk); while (!frame_in_ready && !driver_abort);
@@ -397,6 +430,7 @@ module tb_doppler;
   always @(posedge clk) begin
     #1;
     cell_ready <= ($urandom_range(0, 99) >= out_stall_pct);
+    chan_ready <= ($urandom_range(0, 99) >= chan_stall_pct);
     frame_out_ready <= ($urandom_range(0, 99) >= out_stall_pct);
   end
 
@@ -467,6 +501,7 @@ module tb_doppler;
       else begin
         f = record_queue.pop_front();
         if (frame_out != f.rec) fail($sformatf("frame %0d record mismatch", f.id));
+        if (f.chan_en && !f.rec.headers_only) chan_queue.push_back(f);
         if (f.rec.headers_only) begin
           frames_checked++;
         end else begin
@@ -479,7 +514,66 @@ module tb_doppler;
       if (cell_frame == null) fail("cell outside a frame");
       else check_cell(cell_frame);
     end
+    if (rst_n && chan_valid && chan_ready) begin
+      if (chan_queue.size() == 0) fail("channel map value outside a frame with CHAN_EN");
+      else check_chan(chan_queue[0]);
+    end
   end
+
+  // Channel map values: each row of M outputs in the FFT's order (the Doppler
+  // index bit-reversed), channels inside bins, each within the bound of its
+  // channel's transform in units of a quarter input LSB
+  function automatic int bit_reverse(int slot, int m);
+    int reversed = 0;
+    for (int b = 0; (1 << b) < m; b++) if (slot & (1 << b)) reversed |= m >> (b + 1);
+    return reversed;
+  endfunction
+
+  function automatic void check_chan(dop_frame f);
+    int row;
+    int bin;
+    int ch;
+    int slot;
+    int d;
+    real got_re;
+    real got_im;
+    real error;
+    real bound;
+    row = chan_count / f.m;
+    bin = row / NUM_CH;
+    ch = row % NUM_CH;
+    slot = chan_count % f.m;
+    d = bit_reverse(slot, f.m);
+    if (chan_tag.ctx != f.rec.ctx || int'(chan_tag.bin) != bin || int'(chan_tag.ch) != ch ||
+        int'(chan_tag.doppler) != slot || chan_tag.row_last != (slot == f.m - 1) ||
+        chan_tag.frame_last != (chan_count == RANGE_BINS * NUM_CH * f.m - 1))
+      fail($sformatf("frame %0d channel value %0d tag ctx %0d bin %0d ch %0d slot %0d last %b%b",
+                     f.id, chan_count, chan_tag.ctx, chan_tag.bin, chan_tag.ch, chan_tag.doppler,
+                     chan_tag.row_last, chan_tag.frame_last));
+    got_re = real'(chan_data.i) / 4.0;
+    got_im = real'(chan_data.q) / 4.0;
+    if (f.exact) begin
+      chan_exact++;
+      if (got_re != f.chan_re[f.index(bin, ch, d)] || got_im != f.chan_im[f.index(bin, ch, d)])
+        fail($sformatf("frame %0d bin %0d ch %0d doppler %0d: %0d %0d, expected exactly %g %g",
+                       f.id, bin, ch, d, chan_data.i, chan_data.q, 4.0 * f.chan_re[f.index(bin, ch, d)],
+                       4.0 * f.chan_im[f.index(bin, ch, d)]));
+    end
+    error = $sqrt((got_re - f.chan_re[f.index(bin, ch, d)]) ** 2 +
+                  (got_im - f.chan_im[f.index(bin, ch, d)]) ** 2);
+    bound = f.chan_bound[bin*NUM_CH+ch] + 1.0e-9;
+    if (error > bound)
+      fail($sformatf("frame %0d bin %0d ch %0d doppler %0d: error %g over its bound %g", f.id, bin,
+                     ch, d, error, bound));
+    if (error / bound > chan_worst_ratio) chan_worst_ratio = error / bound;
+    chan_checked++;
+    chan_count++;
+    if (chan_tag.frame_last) begin
+      if (chan_count != RANGE_BINS * NUM_CH * f.m) fail("channel map ended early");
+      void'(chan_queue.pop_front());
+      chan_count = 0;
+    end
+  endfunction
 
   function automatic void check_cell(dop_frame f);
     int  bin;
@@ -819,6 +913,37 @@ module tb_doppler;
         if (unused != 16'h1234)
           fail($sformatf("window word written across reset reads %h", unused));
         wait_frames(1, 2_000_000);
+      end
+
+      // Channel map values beside the map, held back long enough that the
+      // engine stalls for them, with an exact impulse frame
+      "chan": begin
+        longint stalled = 0;
+        load_window(1'b0, 1);
+        chan_pct = 100;
+        chan_stall_pct = 60;
+        in_gap_pct = 0;
+        out_stall_pct = 10;
+        run_frame(0, 0, FLEN_128, 0, 1'b0, 1'b0, 0);
+        run_frame(1, 1, FLEN_256, -3, 1'b1, 1'b0, 5);
+        run_frame(2, 2, FLEN_128, 2, 1'b0, 1'b0, 6);
+        send_queue.push_back(make_frame(3, 0, FLEN_128, 0, 1'b0, 1'b0, 0, 1'b1));
+        chan_pct = 50;
+        run_frame(4, 1, FLEN_512, 1, 1'b1, 1'b0, 3);
+        run_frame(5, 2, FLEN_128, -1, 1'b0, 1'b0, 1);
+        fork
+          wait_frames(6, 12_000_000);
+          while (frames_checked < 6) begin
+            @(negedge clk);
+            if (in_valid && !in_ready && busy && chan_valid && !chan_ready) stalled++;
+          end
+        join
+        repeat (20) @(posedge clk);
+        if (chan_queue.size() != 0) fail("channel map values missing at the end");
+        if (chan_exact == 0) fail("no channel value checked exactly");
+        $display("channel values %0d (exact %0d), worst error %0.4f of its bound, input held %0d cycles",
+                 chan_checked, chan_exact, chan_worst_ratio, stalled);
+        if (stalled == 0) fail("the channel map never held the input back");
       end
 
       default: fail({"unknown test ", test_name});

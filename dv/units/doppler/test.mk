@@ -20,3 +20,7 @@ doppler_load512_TOP := tb_doppler
 doppler_load512_ARGS := +test=load +seed=18 +flen=2
 doppler_reset_TOP := tb_doppler
 doppler_reset_ARGS := +test=reset +seed=17
+
+TESTS += doppler_chan
+doppler_chan_TOP := tb_doppler
+doppler_chan_ARGS := +test=chan +seed=21

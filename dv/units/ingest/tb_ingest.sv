@@ -24,6 +24,8 @@ module tb_ingest;
   logic ctx_free;
   logic [CTX_W-1:0] ctx_next;
   logic frame_start;
+  logic [STAMP_W-1:0] frame_stamp;
+  logic [STAMP_W-1:0] time_base;
   logic frame_end;
   logic [CTX_W-1:0] frame_end_ctx;
   logic frame_skipped;
@@ -49,6 +51,7 @@ module tb_ingest;
       .i_rx_tdata       (rx_tdata),
       .o_rx_tready      (rx_tready),
       .i_tx_marker      (tx_marker),
+      .i_time           (time_base),
       .i_enable         (enable),
       .i_abort          (abort),
       .i_marker_offset  (marker_offset),
@@ -58,6 +61,7 @@ module tb_ingest;
       .i_ctx_free       (ctx_free),
       .i_ctx_next       (ctx_next),
       .o_frame_start    (frame_start),
+      .o_frame_stamp    (frame_stamp),
       .o_frame_end      (frame_end),
       .o_frame_end_ctx  (frame_end_ctx),
       .o_frame_skipped  (frame_skipped),
@@ -154,6 +158,15 @@ module tb_ingest;
   function automatic logic [63:0] source_beat(int ch, longint beat);
     return ingest_source::beat(ch, beat);
   endfunction
+
+  // Time base: a free-running count from a random start, so the upper word
+  // changes in a run too
+  logic [STAMP_W-1:0] accept_stamp[longint];
+  int stat_stamps = 0;
+
+  initial time_base = {$urandom, 32'hFFFF_0000 | 32'($urandom_range(65535, 0))};
+
+  always @(posedge clk) time_base <= time_base + 1'b1;
 
   // Stream drivers
 
@@ -409,6 +422,7 @@ module tb_ingest;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       chan_base[ch] = -1;
       accepted[ch]  = 0;
+      accept_stamp.delete();
     end
     read_queue.delete();
     release_queue.delete();
@@ -475,6 +489,13 @@ module tb_ingest;
     fr.start_edge = cyc;
     if (frame_skipped != !ctx_free) fail("frame_skipped does not match ctx_free");
     first_sample = useful_start(fr.first_sym) - run_cp[fr.first_sym%run_cp_count];
+
+    // Time stamp of the port cycle in which channel 0 took the first sample's beat
+    if (!accept_stamp.exists(first_sample / 2))
+      fail($sformatf("frame start before the beat of sample %0d was accepted", first_sample));
+    else if (frame_stamp != accept_stamp[first_sample/2])
+      fail($sformatf("frame stamp %h, expected %h", frame_stamp, accept_stamp[first_sample/2]));
+    stat_stamps++;
     if (min_accepted_samples() <= first_sample)
       fail($sformatf("frame start before sample %0d was accepted", first_sample));
     if (ctx_free) begin
@@ -694,6 +715,7 @@ module tb_ingest;
         if (rx_tvalid[ch] && rx_tready[ch]) begin
           if (chan_base[ch] < 0) chan_base[ch] = rx_beat[ch];
           if (rx_beat[ch] != chan_base[ch] + accepted[ch]) fail("stream beat skipped");
+          if (ch == 0) accept_stamp[accepted[0]] = time_base;
           if (ch == 0 && marker_pending) begin
             marker_pending = 1'b0;
             start_run_model(accepted[0]);
@@ -1028,6 +1050,7 @@ module tb_ingest;
         test_name, stat_runs, stat_frames, stat_ctx_frames, stat_skipped_frames, stat_data,
         stat_tokens, stat_aborts, stat_acks, stat_samples_checked);
     if (stat_samples_checked == 0) fail("no bank data was checked");
+    if (stat_frames != stat_stamps) fail("a frame start without a time stamp check");
     if (stat_aborts != 0 && stat_acks == 0) fail("no abort was acknowledged");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "tb_ingest %s: %0d errors", test_name, errors);

@@ -30,3 +30,29 @@ TESTS += mapx_reset
 mapx_reset_TOP := tb_mapx
 mapx_reset_ARGS := +test=reset
 mapx_reset_SEED := 2
+
+TESTS += mapx_chan_m128
+mapx_chan_m128_TOP := tb_mapx
+mapx_chan_m128_ARGS := +test=chan_m128
+
+TESTS += mapx_chan_mixed
+mapx_chan_mixed_TOP := tb_mapx
+mapx_chan_mixed_ARGS := +test=chan_mixed
+mapx_chan_mixed_SEED := 7
+
+TESTS += mapx_chan_m512
+mapx_chan_m512_TOP := tb_mapx
+mapx_chan_m512_ARGS := +test=chan_m512
+
+TESTS += mapx_chan_clamp
+mapx_chan_clamp_TOP := tb_mapx
+mapx_chan_clamp_ARGS := +test=chan_clamp
+
+TESTS += mapx_chan_errors
+mapx_chan_errors_TOP := tb_mapx
+mapx_chan_errors_ARGS := +test=chan_errors
+mapx_chan_errors_SEED := 13
+
+TESTS += mapx_chan_slow_memory
+mapx_chan_slow_memory_TOP := tb_mapx
+mapx_chan_slow_memory_ARGS := +test=chan_slow_memory
