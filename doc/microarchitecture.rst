@@ -25,7 +25,8 @@ Unit              Job
 ``lh_ctdma``      corner-turn write side (range window, staging, tiles,
                   exponent tables) and read side (alignment, clutter mean)
 ``lh_doppler``    slow-time window, Doppler FFT, power, channel sum, float
-``lh_mapx``       map rows and map header
+``lh_mapx``       map rows and map header, channel map rows and channel map
+                  header (``CHAN_EN``)
 ``lh_cfar``       detector and detection list (built with ``CFAR_EN``)
 ``lh_axi_mst``    one AXI4 master shared by the DMA clients
 ================  ===========================================================
@@ -43,6 +44,14 @@ skipped, the framer pulses ``o_frame_skipped`` with the run frame number on
 frame starting in the current cycle would use, including a commit that is
 pending.
 
+The framer also gives the frame's time stamp on ``o_frame_stamp`` in the
+cycle of ``o_frame_start``. Channel 0's skew FIFO carries the value of
+``i_time`` of the port cycle in which each beat was accepted, so the stamp is
+that of the beat holding the frame's first sample, however long the beat
+waited for the other channels. Control keeps it in the context snapshot
+(``o_ctx_cfg[ctx].stamp``) beside the sequence number, and every header writer
+takes it from there. A skipped frame has no snapshot and writes nothing.
+
 The framer pulses ``o_frame_end`` in the cycle channel 0 accepts the beat that
 holds the frame's last sample, which may be before the other channels deliver
 it. An abort after that cycle lets the frame finish on the samples already in
@@ -50,7 +59,9 @@ the block and only stops the next frame from starting, so control flags a
 frame ``ABORTED`` only when the abort comes before its end.
 
 A context is released when the last header of its frame has its B response
-(``i_map_hdr_done`` and, with ``CFAR_EN``, ``i_list_hdr_done``). Per-context
+(``i_map_hdr_done`` and, with ``CFAR_EN``, ``i_list_hdr_done``). With
+``CHAN_EN`` in the snapshot, the map export raises ``o_hdr_done`` only after
+the channel map's final header has its response as well. Per-context
 flags (aborted, AXI error, overflow) and the dropped-symbol count are kept
 by control and read by the header writers through ``o_ctx_flags`` and
 ``o_ctx_dropped``.
@@ -200,6 +211,53 @@ The Doppler engine passes each frame record on to the map export (and the
 detector) before the frame's cells, and emits the cells of each range bin in
 natural Doppler order. Cells and records go to every writer at once and move
 when all of them are ready.
+
+Channel map
+-----------
+
+With ``CHAN_EN`` in a frame's snapshot, the Doppler engine also offers every
+FFT output on ``o_chan_valid``/``o_chan_data``/``o_chan_tag``, before the
+magnitude. A value is the raw 30-bit I and Q of the FFT (``lh_chan_value_t``),
+worth ``2**(frame_exp - 2)`` per unit, with its context, bin, channel and the
+output slot. Rows leave bin by bin and channel by channel, and within a row
+the slot is the FFT's own output order, so Doppler bin ``d`` is at slot
+``bitrev(d)`` over ``log2(M)`` bits. The values go through an eight-entry
+queue. Because the FFT pipeline only moves on an advance decided a cycle
+ahead, the engine allows an advance only while the queue holds fewer entries
+than its depth less the advance of the current cycle, so a slow channel map
+stalls the whole engine and nothing is lost. The queue and its stall are
+built only with ``MAP_EXPORT_EN``.
+
+The map export converts each value to a 32-bit cell in ``lh_mapx_cell``, a
+four-stage pipeline with no stall. Stage one compares both parts with the
+limits of each of the 31 possible shifts (right by 19 down to left by 11) and
+keeps the shifts that fit, stage two takes the smallest one and applies the
+clamp at ``E = -128``, stage three shifts both parts keeping a guard and a
+sticky bit, and stage four rounds to nearest even. The limits already allow
+for a rounding that would reach 2048, so the first fitting shift is the
+final one and no second pass is needed. An all-zero value gets ``E = -128``.
+
+Cells are written into one of two reorder buffers, each four ``lh_ram_sp`` of
+128 x 32 (a row of ``M_MAX`` cells). Cell ``d`` goes to lane ``d mod 4`` at
+address ``d / 4``, so the unit writes one cell per clock in the FFT's order
+and reads a whole beat of four cells in natural order per clock. The first
+value of a row claims a buffer, and the export takes no value of a new row
+while both buffers are claimed, so the conversion pipeline never has to stop.
+A buffer is claimed until its row burst has read its last beat.
+
+The two maps share the unit's single burst job, its beat FIFO and AXI ID 2.
+At a frame start the unit writes the map's opening header and then the
+channel map's, waits for both responses, then writes rows of either map as
+their banks fill (a full map bank goes first), and after the last row
+response of both writes the two final headers. A channel map row of ``M``
+cells is ``M / 4`` beats, aligned to its own size, so it never crosses
+4 KB. At the peak the Doppler engine gives one value per clock, which is 0.25
+beat per clock for the channel map and 0.0625 for the map, and a row burst
+takes ``M / 4`` clocks plus a few of overhead against ``M`` clocks to fill the
+next row, so the two buffers keep up whenever the memory takes a beat per
+clock. The unit tests measured 1,048,576 values of a
+512-symbol frame pair taken in 1,049,468 clocks with a fast memory
+(``make run-mapx_chan_m512``).
 
 Detector
 --------

@@ -49,12 +49,12 @@ module lh_ctrl
     // Framer events
     input logic               i_frame_start,
     input logic [STAMP_W-1:0] i_frame_stamp,
-    input logic             i_frame_end,
-    input logic [CTX_W-1:0] i_frame_end_ctx,
-    input logic             i_frame_skipped,
-    input logic             i_framer_running,
-    input logic             i_sym_framed,
-    input logic             i_sym_skipped,
+    input logic               i_frame_end,
+    input logic [  CTX_W-1:0] i_frame_end_ctx,
+    input logic               i_frame_skipped,
+    input logic               i_framer_running,
+    input logic               i_sym_framed,
+    input logic               i_sym_skipped,
 
     // Datapath events
     input logic             i_sym_done,

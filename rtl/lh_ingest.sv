@@ -14,11 +14,11 @@ module lh_ingest
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic [NUM_CH-1:0]       i_rx_tvalid,
-    input  logic [NUM_CH-1:0][63:0] i_rx_tdata,
-    output logic [NUM_CH-1:0]       o_rx_tready,
-    input  logic                    i_tx_marker,
-    input  logic [     STAMP_W-1:0] i_time,
+    input  logic [ NUM_CH-1:0]       i_rx_tvalid,
+    input  logic [ NUM_CH-1:0][63:0] i_rx_tdata,
+    output logic [ NUM_CH-1:0]       o_rx_tready,
+    input  logic                     i_tx_marker,
+    input  logic [STAMP_W-1:0]       i_time,
 
     input logic                                         i_enable,
     input logic                                         i_abort,
@@ -172,8 +172,8 @@ module lh_ingest
 
   always_ff @(posedge i_clk) begin
     if (join_pop) begin
-      beat_r      <= skew_data;
-      beat_mark_r <= mark_out;
+      beat_r       <= skew_data;
+      beat_mark_r  <= mark_out;
       beat_stamp_r <= stamp_out;
     end
   end

@@ -17,17 +17,17 @@ module lh_mapx
     input logic i_rst_n,
 
     // Frame records and cells from the Doppler engine
-    input  logic                      i_frame_valid,
-    output logic                      o_frame_ready,
-    input  lh_be_frame_t              i_frame,
-    input  logic                      i_cell_valid,
-    output logic                      o_cell_ready,
-    input  logic         [CELL_W-1:0] i_cell_data,
-    input  lh_cell_tag_t              i_cell_tag,
-    input  logic                      i_chan_valid,
-    output logic                      o_chan_ready,
-    input  lh_chan_value_t            i_chan_data,
-    input  lh_chan_tag_t              i_chan_tag,
+    input  logic                        i_frame_valid,
+    output logic                        o_frame_ready,
+    input  lh_be_frame_t                i_frame,
+    input  logic                        i_cell_valid,
+    output logic                        o_cell_ready,
+    input  logic           [CELL_W-1:0] i_cell_data,
+    input  lh_cell_tag_t                i_cell_tag,
+    input  logic                        i_chan_valid,
+    output logic                        o_chan_ready,
+    input  lh_chan_value_t              i_chan_data,
+    input  lh_chan_tag_t                i_chan_tag,
 
     // Settings and per-context state
     input logic            [ ADDR_W-1:0]       i_map_base,
@@ -257,15 +257,15 @@ module lh_mapx
 
   always_ff @(posedge i_clk) begin
     if (frame_take) begin
-      flen_r        <= i_frame.flen;
-      frame_exp_r   <= i_frame.frame_exp;
-      seq_r         <= i_ctx_cfg[i_frame.ctx].seq;
-      stamp_r       <= i_ctx_cfg[i_frame.ctx].stamp;
-      range_start_r <= i_ctx_cfg[i_frame.ctx].range_start;
-      frame_base_r  <= i_map_base + ADDR_W'({i_frame.ctx, 19'h0});
-      hdr_addr_r    <= i_map_base + (MAP_HDR_OFFSET | ADDR_W'({i_frame.ctx, 6'h0}));
+      flen_r            <= i_frame.flen;
+      frame_exp_r       <= i_frame.frame_exp;
+      seq_r             <= i_ctx_cfg[i_frame.ctx].seq;
+      stamp_r           <= i_ctx_cfg[i_frame.ctx].stamp;
+      range_start_r     <= i_ctx_cfg[i_frame.ctx].range_start;
+      frame_base_r      <= i_map_base + ADDR_W'({i_frame.ctx, 19'h0});
+      hdr_addr_r        <= i_map_base + (MAP_HDR_OFFSET | ADDR_W'({i_frame.ctx, 6'h0}));
       chan_frame_base_r <= i_chan_base + ADDR_W'({i_frame.ctx, 21'h0});
-      chan_hdr_addr_r <= i_chan_base + (CHAN_HDR_OFFSET | ADDR_W'({i_frame.ctx, 6'h0}));
+      chan_hdr_addr_r   <= i_chan_base + (CHAN_HDR_OFFSET | ADDR_W'({i_frame.ctx, 6'h0}));
     end
   end
 
@@ -591,7 +591,7 @@ module lh_mapx
 
   assign fifo_wdata = fetch_header_r ? hdr_beat_r
                     : fetch_chan_r ? chan_rdata[fetch_bank_r] : bank_rdata[fetch_bank_r];
-  assign fifo_pop   = o_w_valid && i_w_ready;
+  assign fifo_pop = o_w_valid && i_w_ready;
 
   lh_fifo #(
       .WIDTH(AXI_DATA_W + 1),

@@ -14,10 +14,10 @@ module lh_mapx_cell
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                           i_valid,
-    input lh_chan_value_t                 i_value,
-    input logic signed    [    EXP_W-1:0] i_frame_exp,
-    input logic           [    TAG_W-1:0] i_tag,
+    input logic                       i_valid,
+    input lh_chan_value_t             i_value,
+    input logic signed    [EXP_W-1:0] i_frame_exp,
+    input logic           [TAG_W-1:0] i_tag,
 
     output logic              o_valid,
     output logic [CELL_W-1:0] o_cell,
@@ -47,6 +47,10 @@ module lh_mapx_cell
     return (VW + 2)'(-(longint'(1) << (MW - 1 + s)) - (longint'(1) << (s - 1)));
   endfunction
 
+  function automatic logic part_fits(logic signed [VW-1:0] part, int s);
+    return (VW + 2)'(part) <= upper_limit(s) && (VW + 2)'(part) >= lower_limit(s);
+  endfunction
+
   // Stage 1: which shifts keep each part in range
   logic s1_valid_r;
   logic [NUM_SHIFTS-1:0] s1_fits_r;
@@ -63,10 +67,7 @@ module lh_mapx_cell
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       for (int k = 0; k < NUM_SHIFTS; k++) begin
-        s1_fits_r[k] <= (VW + 2)'(i_value.i) <= upper_limit(k + SHIFT_LO)
-            && (VW + 2)'(i_value.i) >= lower_limit(k + SHIFT_LO)
-            && (VW + 2)'(i_value.q) <= upper_limit(k + SHIFT_LO)
-            && (VW + 2)'(i_value.q) >= lower_limit(k + SHIFT_LO);
+        s1_fits_r[k] <= part_fits(i_value.i, k + SHIFT_LO) && part_fits(i_value.q, k + SHIFT_LO);
       end
       s1_zero_r  <= (i_value.i == '0) && (i_value.q == '0);
       s1_value_r <= i_value;
@@ -189,8 +190,7 @@ module lh_mapx_cell
 
 `ifndef SYNTHESIS
   a_exponent_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s3_valid_r |-> s3_exp_r <= SE_W'(E_MAX))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> s3_exp_r <= SE_W'(E_MAX))
   else $error("lh_mapx_cell: cell exponent above 127");
 
   a_shift_found :

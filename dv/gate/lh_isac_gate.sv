@@ -10,11 +10,11 @@ module lh_isac
     input logic i_test_en,
 
     // Receive streams
-    input  logic [NUM_CH-1:0]       i_rx_tvalid,
-    input  logic [NUM_CH-1:0][63:0] i_rx_tdata,
-    output logic [NUM_CH-1:0]       o_rx_tready,
-    input  logic                    i_tx_marker,
-    input  logic [     STAMP_W-1:0] i_time,
+    input  logic [ NUM_CH-1:0]       i_rx_tvalid,
+    input  logic [ NUM_CH-1:0][63:0] i_rx_tdata,
+    output logic [ NUM_CH-1:0]       o_rx_tready,
+    input  logic                     i_tx_marker,
+    input  logic [STAMP_W-1:0]       i_time,
 
     // Reference stream
     input  logic        i_ref_tvalid,

@@ -113,6 +113,26 @@ The list latency is measured at the ports, from the last sample of the frame
 accepted on all four channels to the write response of the final list
 header.
 
+### Channel map export
+
+With `FRAME_CFG.CHAN_EN`, the map export also writes each frame's channel
+map: the Doppler spectrum of every channel before the magnitude, as 32-bit
+block floating point cells (12-bit I and Q, 8-bit exponent). Every header
+(map, channel map and list) carries the frame's 64-bit time stamp from
+`i_time`. The channel map is built only with `MAP_EXPORT_EN`.
+
+| Memory load of the channel map | Value |
+| --- | --- |
+| Peak, while the Doppler engine runs | 0.25 beat per clock, 1.2 GB/s at 307.2 MHz (four times the map) |
+| Average over a 512-symbol frame | 2 MB per frame, about 0.15 beat per clock |
+
+The reorder buffers and the write path are sized for the peak. The unit test
+`make run-mapx_chan_m512` took 1,048,576 channel map values of two 512-symbol
+frames in 1,049,468 clocks (one value per clock) beside the map, with a fast
+memory. The top-level checks of the channel map against the transaction-level
+model, and the 512-symbol scene and latency tests with the export on, are
+not part of these figures yet.
+
 Sign-off figures:
 
 | Figure | Target | Measured | Make target |
