@@ -56,8 +56,12 @@ module lh_mapx_cell
   logic [NUM_SHIFTS-1:0] s1_fits_r;
   logic s1_zero_r;
   lh_chan_value_t s1_value_r;
-  logic signed [SE_W-1:0] s1_f_r;
+  logic signed [SE_W-1:0] s1_exp_base_r;
+  logic signed [SE_W-1:0] s1_amount_min_r;
   logic [TAG_W-1:0] s1_tag_r;
+  logic signed [SE_W-1:0] f;
+
+  assign f = SE_W'(i_frame_exp) - SE_W'(2);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
@@ -69,17 +73,17 @@ module lh_mapx_cell
       for (int k = 0; k < NUM_SHIFTS; k++) begin
         s1_fits_r[k] <= part_fits(i_value.i, k + SHIFT_LO) && part_fits(i_value.q, k + SHIFT_LO);
       end
-      s1_zero_r  <= (i_value.i == '0) && (i_value.q == '0);
+      s1_zero_r <= (i_value.i == '0) && (i_value.q == '0);
       s1_value_r <= i_value;
-      s1_f_r     <= SE_W'(i_frame_exp) - SE_W'(2);
-      s1_tag_r   <= i_tag;
+      s1_exp_base_r <= f + SE_W'(SHIFT_LO);
+      s1_amount_min_r <= SE_W'(E_MIN - SHIFT_LO) - f;
+      s1_tag_r <= i_tag;
     end
   end
 
-  // Stage 2: smallest fitting shift, then the clamp at E = -128
+  // Stage 2: smallest fitting shift, then the clamp at E = -128. A shift
+  // is kept as its amount, s - SHIFT_LO, from here on.
   logic [SEL_W-1:0] first_fit;
-  logic signed [SE_W-1:0] shift_fit;
-  logic signed [SE_W-1:0] shift_min;
   logic s2_valid_r;
   logic s2_zero_r;
   logic [AMOUNT_W-1:0] s2_amount_r;
@@ -94,8 +98,6 @@ module lh_mapx_cell
     end
   end
 
-  assign shift_fit = SE_W'(first_fit) + SE_W'(SHIFT_LO);
-  assign shift_min = SE_W'(E_MIN) - s1_f_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s2_valid_r <= 1'b0;
@@ -107,12 +109,12 @@ module lh_mapx_cell
   // to the sign
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
-      if (shift_fit >= shift_min) begin
-        s2_amount_r <= AMOUNT_W'(shift_fit - SE_W'(SHIFT_LO));
-        s2_exp_r    <= s1_f_r + shift_fit;
+      if ($signed(SE_W'(first_fit)) >= s1_amount_min_r) begin
+        s2_amount_r <= AMOUNT_W'(first_fit);
+        s2_exp_r    <= s1_exp_base_r + SE_W'(first_fit);
       end else begin
-        s2_amount_r <= (shift_min - SE_W'(SHIFT_LO) > SE_W'(WIDE_W - 1)) ? AMOUNT_W'(WIDE_W - 1)
-                                                                          : AMOUNT_W'(shift_min - SE_W'(SHIFT_LO));
+        s2_amount_r <= (s1_amount_min_r > SE_W'(WIDE_W - 1)) ? AMOUNT_W'(WIDE_W - 1)
+                                                            : AMOUNT_W'(s1_amount_min_r);
         s2_exp_r <= SE_W'(E_MIN);
       end
       s2_zero_r  <= s1_zero_r;

@@ -19,8 +19,9 @@ module tb_ctrl #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // A new time stamp every cycle, so a snapshot shows the one of its frame start
-  always @(negedge clk) frame_stamp <= {$urandom, $urandom};
+  // A new time stamp every cycle, so a snapshot shows the one of its frame
+  // start. It changes on the rising edge, as the model runs on the falling one.
+  always @(posedge clk) frame_stamp <= {$urandom, $urandom};
 
   // DUT ports
   logic psel = 1'b0;

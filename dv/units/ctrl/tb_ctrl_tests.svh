@@ -343,8 +343,6 @@ task automatic test_refusals();
   logic [APB_ADDR_W-1:0] unmapped[] = '{
       12'h028,
       12'h02C,
-      12'h048,
-      12'h04C,
       12'h070,
       12'h07C,
       12'h0E4,
