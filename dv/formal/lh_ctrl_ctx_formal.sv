@@ -49,6 +49,7 @@ module lh_ctrl_ctx_formal
       .i_next_cfg         ('0),
       .i_abort            (i_abort),
       .i_frame_start      (i_frame_start),
+      .i_frame_stamp      ('0),
       .i_frame_end        (i_frame_end),
       .i_frame_end_ctx    (i_frame_end_ctx),
       .i_sym_dropped      (i_sym_dropped),
