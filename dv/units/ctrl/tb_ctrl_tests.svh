@@ -637,6 +637,7 @@ task automatic test_snapshots();
       logic [31:0] w;
       w = $urandom;
       w[1:0] = 2'($urandom_range(2));
+      w[FCFG_CHAN_EN] = w[FCFG_CHAN_EN] && MAP_EXPORT_EN;
       apb_write(REG_FRAME_CFG, w);
       apb_write(REG_RANGE_START, 32'($urandom_range(768)));
       for (int i = 0; i < NUM_SCALES; i++) apb_write(REG_SCALE_BASE + 12'(4 * i), $urandom);
