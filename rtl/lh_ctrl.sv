@@ -44,16 +44,18 @@ module lh_ctrl
     output logic            [         ADDR_W-1:0]               o_ct_base,
     output logic            [         ADDR_W-1:0]               o_map_base,
     output logic            [         ADDR_W-1:0]               o_list_base,
+    output logic            [         ADDR_W-1:0]               o_chan_base,
 
     // Framer events
-    input logic             i_frame_start,
-    input logic             i_frame_end,
-    input logic [CTX_W-1:0] i_frame_end_ctx,
-    input logic             i_frame_skipped,
-    input logic             i_framer_running,
-    input logic             i_abort_late,
-    input logic             i_sym_framed,
-    input logic             i_sym_skipped,
+    input logic               i_frame_start,
+    input logic [STAMP_W-1:0] i_frame_stamp,
+    input logic               i_frame_end,
+    input logic [  CTX_W-1:0] i_frame_end_ctx,
+    input logic               i_frame_skipped,
+    input logic               i_framer_running,
+    input logic               i_abort_late,
+    input logic               i_sym_framed,
+    input logic               i_sym_skipped,
 
     // Datapath events
     input logic             i_sym_done,
@@ -134,7 +136,9 @@ module lh_ctrl
 
   assign o_next_flen = next_cfg.flen;
 
-  lh_ctrl_regs u_regs (
+  lh_ctrl_regs #(
+      .MAP_EXPORT_EN(MAP_EXPORT_EN)
+  ) u_regs (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_apb_psel       (i_apb_psel),
@@ -155,6 +159,7 @@ module lh_ctrl
       .o_ct_base        (o_ct_base),
       .o_map_base       (o_map_base),
       .o_list_base      (o_list_base),
+      .o_chan_base      (o_chan_base),
       .o_cg_force       (cg_force),
       .o_cycles_clear   (cycles_clear),
       .o_cycles_capture (cycles_capture),
@@ -229,6 +234,7 @@ module lh_ctrl
       .i_next_cfg         (next_cfg),
       .i_abort            (o_abort || i_abort_late),
       .i_frame_start      (i_frame_start),
+      .i_frame_stamp      (i_frame_stamp),
       .i_frame_end        (i_frame_end),
       .i_frame_end_ctx    (i_frame_end_ctx),
       .i_sym_dropped      (i_sym_dropped),
