@@ -386,8 +386,8 @@ The grid index is ``g = 16 p + q``. The maximum is the largest ``S`` over all
 Along ``u`` the fit takes ``a = S0 - S[p* - 1][q*]`` and
 ``b = S0 - S[p* + 1][q*]``, with ``p* +- 1`` taken modulo 16, and along ``v``
 the same with ``q* +- 1`` modulo 16 at ``p*``. Both are 0 or more. The offset
-in Q1.15 units (a grid step is 4096) is ``2048 (b - a) / (a + b)``, computed
-as follows from ``D = a + b`` and ``N = b - a``:
+in Q1.15 units (a grid step is 4096) is ``2048 (a - b) / (a + b)``, computed
+as follows from ``D = a + b`` and ``N = a - b``:
 
 * If ``D = 0``, the offset is 0.
 * Otherwise let ``k`` be the bit position of the leading one of ``D``, so
