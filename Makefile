@@ -33,7 +33,7 @@ VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 
 # Each test directory adds its tests here
 TESTS :=
-include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk)
+include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk) $(wildcard dv/aoa/test.mk)
 
 # Coverage instrumentation. Every simulation build counts lines, branches and
 # cover points, and every run leaves its data beside its log, so one pass of
