@@ -141,6 +141,10 @@ class lh_aoa_model;
   bit headers_only;
   int element_reads;
   int entry_reads;
+  longint unsigned element_beats[$];
+
+  // Headers (list, then sources) that fail only on the second read
+  bit second_error[5];
 
   function new();
     real angle;
@@ -368,6 +372,7 @@ class lh_aoa_model;
     axi_error_bursts = 0;
     element_reads = 0;
     entry_reads = 0;
+    element_beats.delete();
 
     // First header read
     for (int w = 0; w < 16; w++) list_hdr[w] = image.read32(job.list + 4 * w);
@@ -460,6 +465,7 @@ class lh_aoa_model;
           for (int e = 0; e < 16; e++) begin
             longint unsigned addr = element_addr(job, e, row, doppler, m);
             element_reads++;
+            element_beats.push_back(addr & 64'hFF_FFFF_FFF0);
             raw[e] = image.read32(addr);
             failed[e] = read_error(addr);
             if (failed[e]) begin
@@ -490,7 +496,7 @@ class lh_aoa_model;
       addrs[0] = job.list;
       for (int s = 0; s < 4; s++) addrs[s+1] = job.header[s];
       for (int h = 0; h < 5; h++) begin
-        if (header_error(addrs[h])) begin
+        if (header_error(addrs[h]) || second_error[h]) begin
           flags[F_AXI_ERROR] = 1;
           axi_error_bursts++;
         end else begin

@@ -32,9 +32,12 @@ class lh_aoa_scene;
 
   // Source s is a block with its channel maps at chan_region + s x 16 MB,
   // and uses its context s mod 3
+  longint unsigned chan_region;
+
   function new(lh_aoa_job job, longint unsigned list, longint unsigned chan_region,
                longint unsigned result);
     this.job = job;
+    this.chan_region = chan_region;
     image = new();
     job.list = list;
     job.result = result;
@@ -45,6 +48,15 @@ class lh_aoa_scene;
     end
     time_stamp = {$urandom(), $urandom()};
     seq = $urandom();
+  endfunction
+
+  // Element beats of this scene's sources, also where a source wraps at 2^40
+  function bit owns_element(longint unsigned addr);
+    if (addr >= chan_region && addr < chan_region + 64'h400_0000) return 1'b1;
+    for (int s = 0; s < 4; s++) begin
+      if (((addr - job.row_base[s]) & 64'hFF_FFFF_FFFF) < 64'h20_0000) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Gaussian sample, Box-Muller

@@ -1,0 +1,528 @@
+// Tests of tb_aoa, chosen by +test=
+
+`define POLL(cond) while (!(cond)) @(posedge clk);
+
+// Small clean job of a few random targets
+function automatic lh_aoa_scene small_scene(int slot, int entries = 6);
+  lh_aoa_scene scene = new_scene(slot, 128);
+  for (int i = 0; i < entries; i++) begin
+    scene.add_target(real'($urandom_range(1999, 0)) / 1000.0 - 1.0,
+                     real'($urandom_range(1999, 0)) / 1000.0 - 1.0);
+  end
+  scene.write_headers();
+  return scene;
+endfunction
+
+function automatic void clear_errors(lh_aoa_model model);
+  u_mem.clear_error_ranges();
+  model.clear_read_errors();
+  model.second_error = '{default: 0};
+endfunction
+
+function automatic void read_error(lh_aoa_model model, longint unsigned lo, longint unsigned hi);
+  u_mem.add_error_range(lo, hi, 2'b10, 1'b0, 1'b1);
+  model.add_read_error(lo, hi);
+endfunction
+
+// Write bursts at addr whose response has arrived
+function automatic int writes_done_at(longint unsigned addr);
+  int count = 0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    if (u_mem.burst_write(i) && u_mem.burst_addr(i) == 40'(addr) && u_mem.burst_done(i)) count++;
+  end
+  return count;
+endfunction
+
+function automatic int writes_at(longint unsigned addr);
+  int count = 0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    if (u_mem.burst_write(i) && u_mem.burst_addr(i) == 40'(addr)) count++;
+  end
+  return count;
+endfunction
+
+// Grid, calibration and spread scenes and an empty list, with the cell file
+// for the NumPy check
+task automatic test_scene();
+  lh_aoa_model model = new();
+  lh_aoa_scene scenes[4];
+  int fd = $fopen({outdir, "/aoa_scene_cells.txt"}, "w");
+  if (fd == 0) $fatal(1, "cannot write the cell file");
+  scenes[0] = grid_scene(0);
+  scenes[1] = cal_scene(1, 96);
+  scenes[2] = spread_scene(2);
+  scenes[3] = new_scene(3, 512);
+  scenes[3].write_headers();
+  foreach (scenes[j]) begin
+    run_job($sformatf("scene job %0d", j), scenes[j], model);
+    dump_cells(fd, j, scenes[j], model);
+  end
+  $fclose(fd);
+endtask
+
+// A 1024-entry list with random memory latency and backpressure
+task automatic test_list1024();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene = cal_scene(0, 1024);
+  burst_t bursts[$];
+  counters_t prior;
+  longint unsigned start;
+  longint unsigned finish = 0;
+
+  read_counters(prior);
+  load(scene);
+  clear_bursts();
+  write_job_registers(scene.job);
+  write_tables(scene.job);
+  start = u_mem.cycle();
+  push();
+  wait_idle("list1024", 2 * int'(LIST_CLOCKS_TARGET));
+  model.run(scene.job, scene.image, scene.image);
+  check_job("list1024", scene, model, prior);
+
+  collect(bursts);
+  foreach (bursts[i]) if (bursts[i].write && bursts[i].addr == scene.job.result) finish = bursts[i].done_cycle;
+  $display("MEASURE aoa_list_clocks %0d", finish - start);
+  $display("MEASURE aoa_read_peak %0d", read_peak);
+  if (finish == 0 || finish - start > LIST_CLOCKS_TARGET)
+    fail($sformatf("1024 entries took %0d clocks, target %0d", finish - start, LIST_CLOCKS_TARGET));
+endtask
+
+// Register access rules, the job queue and the counters
+task automatic test_regs_queue();
+  lh_aoa_model model = new();
+  lh_aoa_scene scenes[3];
+  lh_aoa_job other = new();
+  counters_t prior;
+  counters_t after;
+  logic [31:0] value;
+  int total_entries = 0;
+  int total_flagged = 0;
+  written_t out[3];
+  burst_t bursts[$];
+  logic [11:0] unmapped[5] = '{12'h034, 12'h0FC, 12'h114, 12'hFFC, 12'h03C};
+
+  // Reset values
+  check_reg(REG_ID, ID_VALUE, "ID");
+  check_reg(REG_STATUS, 32'h1, "STATUS");
+  check_reg(REG_CAP, 32'd1024, "CAP");
+  check_reg(REG_CFG, 32'h0, "CFG");
+  check_reg(REG_CG_CTRL, 32'h0, "CG_CTRL");
+  check_reg(REG_LAST_FLAGS, 32'h0, "LAST_FLAGS");
+  check_reg(REG_ELEM_MAP0, ELEM_MAP0_RESET, "ELEM_MAP0");
+  check_reg(REG_ELEM_MAP1, ELEM_MAP1_RESET, "ELEM_MAP1");
+  for (int e = 0; e < NUM_ELEM; e++) check_reg(12'(REG_CAL_BASE + 4 * e), CAL_RESET, "CAL");
+  check_reg(REG_JOBS_DONE, 0, "JOBS_DONE");
+  check_reg(REG_AXI_ERRORS, 0, "AXI_ERRORS");
+
+  // Refusals
+  reg_write(REG_ID, 32'h0, 1'b1);
+  reg_write(REG_STATUS, 32'h0, 1'b1);
+  reg_write(REG_LAST_FLAGS, 32'h0, 1'b1);
+  reg_write(REG_JOBS_DONE, 32'h5, 1'b1);
+  check_reg(REG_JOBS_DONE, 0, "JOBS_DONE after a refused write");
+  foreach (unmapped[i]) begin
+    reg_write(unmapped[i], 32'hFFFF_FFFF, 1'b1);
+    reg_read(unmapped[i], value, 1'b1);
+    if (value != 0) fail($sformatf("unmapped %h reads %h", unmapped[i], value));
+  end
+  reg_write(REG_CAP, 32'd0, 1'b1);
+  reg_write(REG_CAP, 32'd1025, 1'b1);
+  check_reg(REG_CAP, 32'd1024, "CAP after refused writes");
+  u_apb.strobe = 4'h3;
+  reg_write(REG_CAP, 32'd7, 1'b1);
+  u_apb.strobe = 4'hF;
+  check_reg(REG_CAP, 32'd1024, "CAP after a partial write");
+  reg_write(REG_CAP, 32'd1);
+  check_reg(REG_CAP, 32'd1, "CAP");
+  reg_write(REG_LIST_LO, 32'hFFFF_FFFF);
+  check_reg(REG_LIST_LO, 32'hFFFF_FFC0, "LIST_LO");
+  reg_write(REG_LIST_HI, 32'hFFFF_FFFF);
+  check_reg(REG_LIST_HI, 32'h0000_00FF, "LIST_HI");
+  reg_write(REG_SRC_BASE + 12'h020, 32'hFFFF_FFFF);
+  check_reg(REG_SRC_BASE + 12'h020, 32'hFFFF_F000, "SRC_ROW_LO[2]");
+  reg_write(REG_SRC_BASE + 12'h028, 32'hFFFF_FFFF);
+  check_reg(REG_SRC_BASE + 12'h028, 32'hFFFF_FFC0, "SRC_HDR_LO[2]");
+  reg_write(REG_CG_CTRL, 32'hFFFF_FFFF);
+  check_reg(REG_CG_CTRL, 32'h1, "CG_CTRL");
+  reg_write(REG_CG_CTRL, 32'h0);
+
+  // Three jobs: one runs, two wait, a fourth push is refused
+  scenes[0] = grid_scene(0);
+  scenes[1] = small_scene(1, 12);
+  scenes[2] = cal_scene(2, 10);
+  foreach (scenes[j]) load(scenes[j]);
+  read_counters(prior);
+  clear_bursts();
+  foreach (scenes[j]) begin
+    write_job_registers(scenes[j].job);
+    if (j == 0) write_tables(scenes[j].job);
+    push();
+  end
+  reg_read(REG_STATUS, value);
+  if (value != ((32'h2 << STATUS_QUEUED_LSB) | (32'h1 << STATUS_BUSY)))
+    fail($sformatf("STATUS %h with one job running and two queued", value));
+  push(1'b1);
+
+  // Tables refused while a job runs
+  write_tables(scenes[2].job, 1'b1);
+  check_reg(REG_CFG, 32'h0, "CFG after a refused write");
+  check_reg(REG_ELEM_MAP0, ELEM_MAP0_RESET, "ELEM_MAP0 after a refused write");
+  check_reg(12'(REG_CAL_BASE + 8), CAL_RESET, "CAL[2] after a refused write");
+  wait_idle("queue");
+
+  // The second and third jobs ran with the tables of the first
+  scenes[2].job.cal_en = 0;
+  scenes[2].job.elem_source = other.elem_source;
+  scenes[2].job.elem_channel = other.elem_channel;
+  scenes[2].job.cal_re = other.cal_re;
+  scenes[2].job.cal_im = other.cal_im;
+  collect(bursts);
+  foreach (scenes[j]) begin
+    model.run(scenes[j].job, scenes[j].image, scenes[j].image);
+    check_job($sformatf("queued job %0d", j), scenes[j], model, prior, 0, 0);
+    gather(scenes[j].job, bursts, out[j]);
+    total_entries += int'(model.final_header[2]);
+    total_flagged += model.entries_flagged;
+  end
+  for (int j = 1; j < 3; j++) begin
+    if (out[j].open_b_cycle <= out[j-1].final_aw_cycle)
+      fail($sformatf("queued job %0d wrote prior job %0d ended", j, j - 1));
+  end
+  read_counters(after);
+  if (after.jobs - prior.jobs != 3) fail($sformatf("JOBS_DONE grew by %0d for 3", after.jobs - prior.jobs));
+  if (after.entries - prior.entries != 32'(total_entries))
+    fail($sformatf("ENTRIES_DONE grew by %0d for %0d", after.entries - prior.entries, total_entries));
+  if (after.flagged - prior.flagged != 32'(total_flagged))
+    fail($sformatf("ENTRIES_FLAGGED grew by %0d for %0d", after.flagged - prior.flagged, total_flagged));
+  if (after.busy - prior.busy < 32'(256 * total_entries))
+    fail($sformatf("BUSY_CYCLES grew by %0d for %0d entries", after.busy - prior.busy, total_entries));
+  check_reg(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS after three clean jobs");
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+  if (irq !== 1'b0) fail("o_irq high with every interrupt disabled");
+  reg_write(REG_IRQ_ENABLE, 32'h3);
+  if (irq !== 1'b1) fail("o_irq low with JOB_DONE pending and enabled");
+  reg_write(REG_IRQ_STATUS, 32'h1);
+  if (irq !== 1'b0) fail("o_irq high after the clear");
+
+  // Counter clear
+  reg_write(REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR);
+  read_counters(after);
+  if (after.jobs != 0 || after.entries != 0 || after.flagged != 0 || after.busy != 0 || after.axi_errors != 0)
+    fail("counters not zero after COUNT_CLEAR");
+  check_reg(REG_STATUS, 32'h1, "STATUS after the queue");
+endtask
+
+// One header check that fails (or passes) per job
+task automatic test_mismatch();
+  lh_aoa_model model = new();
+  string names[$] = '{"list magic", "list VALID", "list HEADERS_ONLY", "list ABORTED", "list count",
+                      "list M", "source magic", "source VALID", "source HEADERS_ONLY",
+                      "source ABORTED", "source AXI_ERROR", "source time stamp", "source M",
+                      "source RANGE_START", "list time stamp", "list flags copied", "source OVERFLOW"};
+  foreach (names[k]) begin
+    lh_aoa_scene scene = small_scene(k, 4);
+    int s = k % 4;
+    case (names[k])
+      "list magic": scene.image.write32(scene.job.list, 32'h5444_4840);
+      "list VALID": scene.list_flags = 32'h0;
+      "list HEADERS_ONLY": scene.list_flags = 32'h9;
+      "list ABORTED": scene.list_flags = 32'h3;
+      "list count": scene.write_list_header(1025);
+      "list M": scene.image.write32(scene.job.list + 20, 384);
+      "source magic": scene.image.write32(scene.job.header[s], 32'h4D43_4841);
+      "source VALID": scene.src_flags[s] = 32'h0;
+      "source HEADERS_ONLY": scene.src_flags[s] = 32'hD;
+      "source ABORTED": scene.src_flags[s] = 32'h3;
+      "source AXI_ERROR": scene.src_flags[s] = 32'h5;
+      "source time stamp": scene.write_chan_header(s, scene.image, scene.time_stamp + 64'h1_0000_0000);
+      "source M": scene.image.write32(scene.job.header[s] + 8, 256);
+      "source RANGE_START": scene.image.write32(scene.job.header[s] + 24, 1);
+      "list time stamp": scene.image.write32(scene.job.list + 48, scene.time_stamp[31:0] ^ 32'h1);
+      "list flags copied": scene.list_flags = 32'h15;
+      "source OVERFLOW": scene.src_flags[s] = 32'h11;
+      default: ;
+    endcase
+    if (names[k] inside {"list VALID", "list HEADERS_ONLY", "list ABORTED", "list flags copied"})
+      scene.write_list_header(scene.count);
+    if (names[k] inside {"source VALID", "source HEADERS_ONLY", "source ABORTED", "source AXI_ERROR",
+                         "source OVERFLOW"})
+      scene.write_chan_header(s, scene.image);
+    run_job(names[k], scene, model);
+    if (names[k] inside {"list flags copied", "source OVERFLOW"}) begin
+      if (model.final_header[3][5]) fail($sformatf("%s: the model finds a mismatch", names[k]));
+    end else if (!model.final_header[3][5]) begin
+      fail($sformatf("%s: the model finds no mismatch", names[k]));
+    end
+  end
+endtask
+
+// A source's map rewritten by a later frame while the job runs, then the list header
+task automatic test_stale();
+  lh_aoa_model model = new();
+  for (int k = 0; k < 2; k++) begin
+    lh_aoa_scene scene = small_scene(k, 48);
+    lh_aoa_image second = new();
+    counters_t prior;
+    longint unsigned stamp = scene.time_stamp + 64'd351_000;
+    second.copy_from(scene.image);
+    read_counters(prior);
+    load(scene);
+    clear_bursts();
+    write_job_registers(scene.job);
+    write_tables(scene.job);
+    push();
+    `POLL(w_beats.size() >= 6)
+    if (k == 0) begin
+      // The next frame's opening header and a row of it
+      scene.write_chan_header(2, second, stamp, 32'h0);
+      second.write32(scene.job.row_base[2] + (255 * 128 + 127) * 4, 32'h0012_3456);
+    end else begin
+      second.write32(scene.job.list + 48, stamp[31:0]);
+    end
+    foreach (second.words[word]) begin
+      if (!scene.image.words.exists(word) || scene.image.words[word] != second.words[word])
+        u_mem.poke(word << 4, second.words[word]);
+    end
+    wait_idle("stale");
+    model.run(scene.job, scene.image, second);
+    check_job($sformatf("stale %0d", k), scene, model, prior);
+    if (!model.final_header[3][6]) fail("the model finds no STALE");
+  end
+endtask
+
+// An error response on each kind of access, each followed by a clean job
+task automatic test_errors();
+  lh_aoa_model model = new();
+  int slot = 0;
+  string names[$] = '{"list header read", "source header read", "entry read", "element read",
+                      "whole cell read", "second header read", "entry write", "opening header write",
+                      "final header write", "format", "cap"};
+  foreach (names[k]) begin
+    lh_aoa_scene scene = small_scene(slot++, 8);
+    lh_aoa_scene clean = small_scene(slot++, 5);
+    counters_t prior;
+    bit open_error = 0;
+    bit final_error = 0;
+    int entry_errors = 0;
+    longint unsigned hdr = scene.job.result;
+
+    clear_errors(model);
+    case (names[k])
+      "list header read": read_error(model, scene.job.list + 32, scene.job.list + 48);
+      "source header read": read_error(model, scene.job.header[1], scene.job.header[1] + 16);
+      "entry read": read_error(model, scene.job.list + 64 + 16 * 2, scene.job.list + 64 + 16 * 3);
+      "element read": begin
+        logic [31:0] word0 = scene.position(1);
+        longint unsigned addr = lh_aoa_model::element_addr(scene.job, 5, int'(word0[15:0]),
+                                                           int'(word0[31:16]), scene.m);
+        read_error(model, addr & ~64'hF, (addr & ~64'hF) + 16);
+      end
+      "whole cell read": begin
+        logic [31:0] word0 = scene.position(3);
+        for (int e = 0; e < NUM_ELEM; e++) begin
+          longint unsigned addr = lh_aoa_model::element_addr(scene.job, e, int'(word0[15:0]),
+                                                             int'(word0[31:16]), scene.m);
+          read_error(model, addr & ~64'hF, (addr & ~64'hF) + 16);
+        end
+      end
+      "entry write": begin
+        u_mem.add_error_range(scene.job.result + 64 + 16 * 4, scene.job.result + 64 + 16 * 5, 2'b10, 1, 0);
+        entry_errors = 1;
+      end
+      "opening header write": begin
+        u_mem.add_error_range(hdr, hdr + 64, 2'b10, 1, 0);
+        open_error = 1;
+      end
+      "format": begin
+        scene.add_entry({16'd3, 16'd256});
+        scene.add_entry({16'd128, 16'd7});
+        scene.add_entry({16'hFFFF, 16'hFFFF});
+        scene.add_target(0.25, -0.5);
+        scene.write_headers();
+      end
+      "cap": scene.job.cap = 5;
+      default: ;
+    endcase
+
+    read_counters(prior);
+    load(scene);
+    clear_bursts();
+    write_job_registers(scene.job);
+    write_tables(scene.job);
+    push();
+    if (names[k] == "second header read") begin
+      `POLL(w_beats.size() >= 6)
+      u_mem.add_error_range(scene.job.header[2], scene.job.header[2] + 64, 2'b10, 0, 1);
+      model.second_error[3] = 1;
+    end
+    if (names[k] == "opening header write") begin
+      `POLL(writes_done_at(hdr) >= 1)
+      u_mem.clear_error_ranges();
+    end
+    if (names[k] == "final header write") begin
+      `POLL(writes_done_at(hdr) >= 1)
+      u_mem.add_error_range(hdr, hdr + 64, 2'b10, 1, 0);
+      final_error = 1;
+    end
+    wait_idle(names[k]);
+    u_mem.clear_error_ranges();
+    model.run(scene.job, scene.image, scene.image, open_error, entry_errors);
+    check_job(names[k], scene, model, prior, final_error);
+    if (names[k] == "whole cell read" && model.entries[3][1] != 32'h8000_8000)
+      fail("whole cell read: the model's direction is not (-1, -1)");
+    if (names[k] == "final header write" && u_mem.peek(hdr)[127:96] != 32'h0)
+      fail("final header write: the failed write changed the header in memory");
+
+    clear_errors(model);
+    run_job({names[k], ", next job"}, clean, model);
+  end
+endtask
+
+// ABORT in each phase of a job with another job queued behind it, then a clean job
+task automatic test_abort();
+  lh_aoa_model model = new();
+  string phases[$] = '{"header reads", "entries", "last entries", "final header"};
+  int slot = 0;
+  foreach (phases[k]) begin
+    lh_aoa_scene scene = small_scene(slot++, 24);
+    lh_aoa_scene queued = small_scene(slot++, 4);
+    lh_aoa_scene clean = small_scene(slot++, 5);
+    counters_t prior;
+    counters_t after;
+    burst_t bursts[$];
+    written_t out;
+    written_t queued_out;
+    logic [31:0] flags;
+    logic [31:0] status;
+    int flagged = 0;
+
+    read_counters(prior);
+    load(scene);
+    load(queued);
+    clear_bursts();
+    write_job_registers(scene.job);
+    write_tables(scene.job);
+    push();
+    if (phases[k] != "final header") begin
+      write_job_registers(queued.job);
+      push();
+    end
+    case (phases[k])
+      "header reads": `POLL(u_mem.num_bursts() >= 1)
+      "entries": `POLL(w_beats.size() >= 4 + 6)
+      "last entries": `POLL(w_beats.size() >= 4 + 21)
+      default: `POLL(writes_at(scene.job.result) >= 2)
+    endcase
+    reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    wait_idle({"abort in ", phases[k]});
+    reg_read(REG_STATUS, status);
+    if (status != 32'h1) fail($sformatf("abort in %s: STATUS %h", phases[k], status));
+
+    model.run(scene.job, scene.image, scene.image);
+    collect(bursts);
+    gather(scene.job, bursts, out);
+    gather(queued.job, bursts, queued_out);
+    foreach (bursts[i]) begin
+      if (!bursts[i].done) fail($sformatf("abort in %s: burst at %h never completed", phases[k], bursts[i].addr));
+      if (!bursts[i].write && bursts[i].addr == queued.job.list)
+        fail($sformatf("abort in %s: the queued job read its list", phases[k]));
+    end
+    if (queued_out.header_writes != 0 || queued_out.entry_writes != 0)
+      fail($sformatf("abort in %s: the queued job wrote", phases[k]));
+
+    // Final header: entries written so far, and the words of the list header once read
+    flags = out.final_header[3];
+    if (out.header_writes < 1 || out.header_writes > 2)
+      fail($sformatf("abort in %s: %0d header writes", phases[k], out.header_writes));
+    if (out.header_writes == 2 && out.open_header != model.open_header)
+      fail($sformatf("abort in %s: opening header\n  seen    %s\n  expected%s", phases[k],
+                     header_text(out.open_header), header_text(model.open_header)));
+    for (int i = 0; i < out.entry_writes; i++) begin
+      if (!out.entries.exists(i)) fail($sformatf("abort in %s: entries written out of order", phases[k]));
+      else if (out.entries[i] != model.entries[i])
+        fail($sformatf("abort in %s: entry %0d differs from the model", phases[k], i));
+      else if (model.entries[i][3][3:0] != 0) flagged++;
+    end
+    if (phases[k] != "final header" && !flags[1])
+      fail($sformatf("abort in %s: final flags %h without ABORTED", phases[k], flags));
+    if (flags[1]) begin
+      if (!flags[0] || (flags & (F_AXI_ERROR | F_MISMATCH | F_STALE | F_FORMAT)) != 0)
+        fail($sformatf("abort in %s: final flags %h", phases[k], flags));
+      if (out.final_header[2] != 32'(out.entry_writes) || out.final_header[8] != 32'(flagged))
+        fail($sformatf("abort in %s: final header counts %0d and %0d for %0d and %0d written", phases[k],
+                       out.final_header[2], out.final_header[8], out.entry_writes, flagged));
+      if (out.final_header[0] != model.final_header[0] || out.final_header[4] != model.final_header[4])
+        fail($sformatf("abort in %s: final header words 0 and 4", phases[k]));
+      if (out.header_writes == 2) begin
+        foreach (out.final_header[w]) begin
+          if (w inside {1, 5, 6, 7, 12, 13} && out.final_header[w] != model.final_header[w])
+            fail($sformatf("abort in %s: final header word %0d is %h, expected %h", phases[k], w,
+                           out.final_header[w], model.final_header[w]));
+        end
+      end
+      check_reg(REG_IRQ_STATUS, 32'h3, {"abort in ", phases[k], ": IRQ_STATUS"});
+    end else if (out.final_header != model.final_header) begin
+      fail($sformatf("abort in %s: final header\n  seen    %s\n  expected%s", phases[k],
+                     header_text(out.final_header), header_text(model.final_header)));
+    end
+    check_reg(REG_LAST_FLAGS, flags, {"abort in ", phases[k], ": LAST_FLAGS"});
+    read_counters(after);
+    if (after.jobs - prior.jobs != 1) fail($sformatf("abort in %s: JOBS_DONE grew by %0d", phases[k], after.jobs - prior.jobs));
+    if (after.entries - prior.entries != 32'(out.entry_writes))
+      fail($sformatf("abort in %s: ENTRIES_DONE grew by %0d for %0d written", phases[k],
+                     after.entries - prior.entries, out.entry_writes));
+    $display("abort in %s: %0d entries written, flags %h, checked", phases[k], out.entry_writes, flags);
+    reg_write(REG_IRQ_STATUS, 32'h3);
+
+    run_job({"after abort in ", phases[k]}, clean, model);
+  end
+endtask
+
+// Reset in mid-job with the memory reset with it, an APB access in the first
+// cycle after reset, then a clean job
+task automatic test_reset();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene = small_scene(0, 40);
+  lh_aoa_scene clean = small_scene(1, 8);
+  logic [31:0] id;
+  logic slverr;
+  load(scene);
+  clear_bursts();
+  write_job_registers(scene.job);
+  write_tables(scene.job);
+  reg_write(REG_CAP, 32'd30);
+  push();
+  `POLL(w_beats.size() >= 4 + 9)
+  `POLL(u_mem.outstanding(0) > 0)
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (8) @(posedge clk);
+  rst_n <= 1'b1;
+  u_apb.read(REG_ID, id, slverr);
+  if (id != ID_VALUE || slverr) fail($sformatf("first access after reset: ID %h, PSLVERR %b", id, slverr));
+  check_reg(REG_STATUS, 32'h1, "STATUS after reset");
+  check_reg(REG_CAP, 32'd1024, "CAP after reset");
+  check_reg(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after reset");
+  check_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after reset");
+  check_reg(REG_LAST_FLAGS, 32'h0, "LAST_FLAGS after reset");
+  check_reg(REG_JOBS_DONE, 32'h0, "JOBS_DONE after reset");
+  check_reg(REG_ENTRIES_DONE, 32'h0, "ENTRIES_DONE after reset");
+  check_reg(REG_ELEM_MAP0, ELEM_MAP0_RESET, "ELEM_MAP0 after reset");
+  reg_write(REG_IRQ_ENABLE, 32'h3);
+  run_job("after reset", clean, model);
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "aoa_scene": test_scene();
+    "aoa_list1024": test_list1024();
+    "aoa_regs_queue": test_regs_queue();
+    "aoa_mismatch": test_mismatch();
+    "aoa_stale": test_stale();
+    "aoa_errors": test_errors();
+    "aoa_abort": test_abort();
+    "aoa_reset": test_reset();
+    default: fail({"unknown test ", name});
+  endcase
+endtask
