@@ -231,3 +231,86 @@ The last column names the test or run that shows the fix, as listed by
        symbols as an ``ABORT`` while idle does, and gives the units the
        enable in the next cycle.
      - ``ctrl_reenable``, ``top_reenable_pending``
+
+The angle-of-arrival estimator was reviewed the same way before its design
+work (AR1 to AR8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AR1
+     - Block 2 has a tile-write error, so its channel map is finished with
+       headers only and its region still holds an older frame's rows. A job
+       that checks only magic, ``VALID`` and sequence uses four stale
+       elements in every entry.
+     - high
+     - A channel map is taken only with ``VALID`` set and ``HEADERS_ONLY``,
+       ``ABORTED`` and ``AXI_ERROR`` clear, otherwise ``MISMATCH``. The list's
+       ``AXI_ERROR`` and ``OVERFLOW`` are copied into the result header.
+     - ``aoa_mismatch`` (each flag on one source's header, list flags copied)
+   * - AR2
+     - At ``M`` = 128 a job for frame f starts late, and frame f + 2 rewrites
+       rows of the same context before the job reads them. The result still
+       claims frame f.
+     - high
+     - After the last element read has returned, the five headers are read
+       again, and ``STALE`` is set if a time stamp changed or a ``VALID`` is
+       clear.
+     - ``aoa_stale`` (a source header and row rewritten in mid-job, then the
+       list header)
+   * - AR3
+     - One block is reset alone or misses a marker, so its frame numbers are
+       shifted and equal sequence numbers label different sample times.
+     - high
+     - Every block latches a shared 64-bit time base at each frame's first
+       sample into its headers, and the estimator compares time stamps.
+     - ``aoa_mismatch`` (time stamp of one source and of the list)
+   * - AR4
+     - The estimator is reset with element reads and a result burst in
+       flight while the interconnect keeps running, so the next job takes the
+       old data.
+     - high
+     - The block's reset is its own AXI interface reset. Software quiesces
+       with ``ABORT`` and ``STATUS.IDLE`` before a reset the interconnect
+       does not share.
+     - ``aoa_reset`` (reset in mid-job with the memory, an access in the
+       first cycle after it, a clean job)
+   * - AR5
+     - A list entry read returns an error, or holds Doppler bin 300 at
+       ``M`` = 128. Fetch addresses 16 cells of another row and writes an
+       unflagged result.
+     - high
+     - Such an entry is flagged and reads no element, and the final header
+       has ``AXI_ERROR`` or ``FORMAT``. A failed element takes the smallest
+       exponent, so the alignment ignores it.
+     - ``aoa_errors`` (entry read, element read, whole cell, format entries)
+   * - AR6
+     - A target at (0.97, 0.2). The maximum over the visible region is at
+       (0.875, 0.25) while its invisible neighbour at u = 1 is stronger, and
+       the fit offset is 0.85 of a step.
+     - medium
+     - The maximum is taken over all 256 grid points, the fit is made there,
+       and the entry is flagged if the refined point is invisible.
+     - ``aoa_model``, ``aoa_scene`` (targets at the edge of the visible
+       region, beyond it and at u, v = ±1)
+   * - AR7
+     - Every element read fails, or only one row of the array has signal, so
+       the fit along an axis computes 0/0.
+     - medium
+     - A zero denominator gives a zero offset.
+     - ``aoa_model`` (an empty cell and a single-row cell), ``aoa_errors``
+       (every element of a cell failed)
+   * - AR8
+     - While the Doppler engine runs, the channel map export writes 0.25 beat
+       per clock, four times the power map, so a buffer sized from the frame
+       average overflows or stalls the engine for long.
+     - medium
+     - The reorder buffer and the write path are sized for the peak, and the
+       README states the peak and average memory load.
+     - The Lhotse-ISAC scene and latency tests with the channel map on
