@@ -33,6 +33,14 @@ function automatic int writes_done_at(longint unsigned addr);
   return count;
 endfunction
 
+function automatic int reads_done_at(longint unsigned addr);
+  int count = 0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    if (!u_mem.burst_write(i) && u_mem.burst_addr(i) == 40'(addr) && u_mem.burst_done(i)) count++;
+  end
+  return count;
+endfunction
+
 function automatic int writes_at(longint unsigned addr);
   int count = 0;
   for (int i = 0; i < u_mem.num_bursts(); i++) begin
@@ -100,7 +108,7 @@ task automatic test_regs_queue();
   int total_flagged = 0;
   written_t out[3];
   burst_t bursts[$];
-  logic [11:0] unmapped[5] = '{12'h034, 12'h0FC, 12'h114, 12'hFFC, 12'h03C};
+  logic [11:0] unmapped[5] = '{12'h034, 12'h090, 12'h114, 12'hFFC, 12'h03C};
 
   // Reset values
   check_reg(REG_ID, ID_VALUE, "ID");
@@ -199,10 +207,13 @@ task automatic test_regs_queue();
     fail($sformatf("BUSY_CYCLES grew by %0d for %0d entries", after.busy - prior.busy, total_entries));
   check_reg(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS after three clean jobs");
   reg_write(REG_IRQ_ENABLE, 32'h0);
+  repeat (2) @(posedge clk);
   if (irq !== 1'b0) fail("o_irq high with every interrupt disabled");
   reg_write(REG_IRQ_ENABLE, 32'h3);
+  repeat (2) @(posedge clk);
   if (irq !== 1'b1) fail("o_irq low with JOB_DONE pending and enabled");
   reg_write(REG_IRQ_STATUS, 32'h1);
+  repeat (2) @(posedge clk);
   if (irq !== 1'b0) fail("o_irq high after the clear");
 
   // Counter clear
@@ -272,7 +283,7 @@ task automatic test_stale();
     write_job_registers(scene.job);
     write_tables(scene.job);
     push();
-    `POLL(w_beats.size() >= 6)
+    `POLL(reads_done_at(scene.job.list) >= 1 && reads_done_at(scene.job.header[2]) >= 1)
     if (k == 0) begin
       // The next frame's opening header and a row of it
       scene.write_chan_header(2, second, stamp, 32'h0);
@@ -352,7 +363,7 @@ task automatic test_errors();
     write_tables(scene.job);
     push();
     if (names[k] == "second header read") begin
-      `POLL(w_beats.size() >= 6)
+      `POLL(reads_done_at(scene.job.header[2]) >= 1)
       u_mem.add_error_range(scene.job.header[2], scene.job.header[2] + 64, 2'b10, 0, 1);
       model.second_error[3] = 1;
     end
