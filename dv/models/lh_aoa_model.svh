@@ -425,12 +425,12 @@ class lh_aoa_model;
     else if (mismatch) flags[F_MISMATCH] = 1;
     if (open_write_error) flags[F_AXI_ERROR] = 1;
 
-    if (!header_error(job.list) && count > job.cap) flags[F_OVERFLOW] = 1;
     if (headers_only) begin
       flags[F_HEADERS_ONLY] = 1;
       todo = 0;
     end else begin
       todo = (count < job.cap) ? count : job.cap;
+      if (count > job.cap) flags[F_OVERFLOW] = 1;
     end
 
     // Entries
