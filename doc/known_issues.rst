@@ -43,11 +43,6 @@ Not yet run or not met
   frame, fewer than the case of DR20 needs to fill the reference store, so the
   DR20 fix is shown by the divider's unit tests rather than at the top level.
 
-* ``aoa_abort`` fails in its last phase. When ``ABORT`` is written after the
-  final result header's write address has been accepted, the header in memory
-  has flags 0x1 (the job ran to its end) while ``LAST_FLAGS`` reads 0x3 and
-  ``ERROR`` is raised. ``LAST_FLAGS`` must hold the flags word of the header
-  as written. The three earlier phases pass.
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
   burst. An APB access in that cycle is tested (``aoa_reset``).
