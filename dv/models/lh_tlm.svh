@@ -98,6 +98,12 @@ class lh_tlm;
   // Map, index row * num_symbols + Doppler bin
   real map[];
 
+  // Channel spectra before the magnitude, kept on request, index
+  // (channel * RANGE_BINS + row) * num_symbols + Doppler bin
+  bit keep_channels = 1'b0;
+  real chan_re[];
+  real chan_im[];
+
   function new();
     scale = '{default: 0};
     scale[1] = int'(SCALE_QPSK);
@@ -222,6 +228,10 @@ class lh_tlm;
     re = new[num_symbols];
     im = new[num_symbols];
     foreach (map[i]) map[i] = 0.0;
+    if (keep_channels) begin
+      chan_re = new[NUM_CH * RANGE_BINS * num_symbols];
+      chan_im = new[NUM_CH * RANGE_BINS * num_symbols];
+    end
 
     count = 0;
     for (int m = 0; m < num_symbols; m++) if (processed(m)) count++;
@@ -255,9 +265,29 @@ class lh_tlm;
 
         for (int d = 0; d < num_symbols; d++) begin
           map[row*num_symbols+d] += re[d] * re[d] + im[d] * im[d];
+          if (keep_channels) begin
+            chan_re[chan_index(c, row, d)] = re[d];
+            chan_im[chan_index(c, row, d)] = im[d];
+          end
         end
       end
     end
+  endfunction
+
+  function int chan_index(int channel, int row, int doppler);
+    return (channel * RANGE_BINS + row) * num_symbols + doppler;
+  endfunction
+
+  // Largest channel spectrum magnitude of the frame
+  function real max_chan();
+    real largest;
+    real value;
+    largest = 0.0;
+    foreach (chan_re[i]) begin
+      value = chan_re[i] * chan_re[i] + chan_im[i] * chan_im[i];
+      if (value > largest) largest = value;
+    end
+    return $sqrt(largest);
   endfunction
 
   function real map_cell(int row, int doppler);

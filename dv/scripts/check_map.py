@@ -3,7 +3,8 @@
 
 Usage: check_map.py PREFIX COUNT. The testbench leaves PREFIX_f<n>_meta.txt,
 _samples.bin, _refs.bin and _dut.txt for each checked frame, and COUNT frames
-must be there.
+must be there. A frame with the channel map also leaves _chan_model.bin, the
+model's channel spectra that the testbench checked the channel map against.
 """
 import glob
 import os
@@ -18,6 +19,7 @@ N = check_tlm.N
 ROWS = check_tlm.ROWS
 CHANNELS = check_tlm.CHANNELS
 TOLERANCE_DB = check_tlm.TOLERANCE_DB
+CHANNEL_TOLERANCE = 1e-9
 
 
 def check_frame(prefix):
@@ -50,6 +52,19 @@ def check_frame(prefix):
           f"of the largest cell, {outside} cells outside the bound")
     if outside:
         failures.append(f"{outside} cells outside the error bound")
+
+    # Channel spectra of the model, channel by kept bin by Doppler bin
+    if int(meta.get("chan_en", [0])[0]):
+        spectra = np.fft.fft(profiles, axis=0).transpose(1, 2, 0)
+        model = np.fromfile(prefix + "_chan_model.bin", dtype="<f8")
+        if model.size != 2 * spectra.size:
+            failures.append(f"{model.size // 2} model channel cells, expected {spectra.size}")
+        else:
+            model = (model[0::2] + 1j * model[1::2]).reshape(spectra.shape)
+            error = np.abs(model - spectra).max() / np.abs(spectra).max()
+            print(f"{prefix}: channel spectra of the model within {error:.2e} of the largest")
+            if error > CHANNEL_TOLERANCE:
+                failures.append(f"model channel spectra {error:.2e} from NumPy")
 
     # Periodogram of the reference thesis, equation 2.31, summed over channels
     norm = np.sqrt(np.where(usable, 2.0 * (4.0 ** code - 1.0) / 3.0, 1.0))

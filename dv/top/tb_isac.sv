@@ -30,6 +30,24 @@ module tb_isac #(
   localparam logic [31:0] FLAG_HEADERS_ONLY = 32'h8;
   localparam logic [31:0] FLAG_OVERFLOW = 32'h10;
 
+  // Channel map and time stamps, in builds of the block that have them
+`ifdef LH_CHAN_MAP
+  localparam bit CHAN_MAP = 1'b1;
+`else
+  localparam bit CHAN_MAP = 1'b0;
+`endif
+  localparam logic [ADDR_W-1:0] CHMAP_BASE = 40'h00_C000_0000;
+  localparam logic [ADDR_W-1:0] CHMAP_CTX_STRIDE = 40'h00_0020_0000;
+  localparam logic [ADDR_W-1:0] CHMAP_HDR_BASE = CHMAP_BASE + 40'h00_0060_0000;
+  localparam int CHMAP_HDR_BYTES = 64;
+  localparam logic [31:0] CHMAP_MAGIC = 32'h4D43_484C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CHAN_BASE_LO = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CHAN_BASE_HI = 12'h04C;
+  localparam logic [31:0] CFG_CHAN_EN = 32'h0001_0000;
+  localparam logic [31:0] ID_EXPECTED = CHAN_MAP ? 32'h4C48_0110 : 32'h4C48_0100;
+  localparam int CHAN_MANTISSA_MIN = 1024;
+  localparam int CHAN_E_ZERO = -128;
+
   // Detector settings after reset
   localparam lh_cfar_cfg_t CFAR_RESET = '{
       os_mode: 1'b0,
@@ -55,6 +73,17 @@ module tb_isac #(
 
   always #1.6276ns clk = !clk;
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Time base, free running through resets. It starts close enough to a
+  // carry that the high word changes during a test, and it always equals
+  // time_origin + cycle.
+  logic [63:0] time_origin;
+  logic [63:0] time_base;
+  initial begin
+    time_origin = {$urandom, 32'hFFFF_FFFF - 32'($urandom_range(2_000_000, 200_000))};
+    time_base   = time_origin;
+  end
+  always @(posedge clk) time_base <= time_base + 1;
 
   function automatic void fail(string message);
     $display("ERROR: cycle %0d: %s", cycle, message);
@@ -291,6 +320,9 @@ module tb_isac #(
       .i_rx_tdata   (rx_tdata),
       .o_rx_tready  (rx_tready),
       .i_tx_marker  (tx_marker),
+`ifdef LH_CHAN_MAP
+      .i_time       (time_base),
+`endif
       .i_ref_tvalid (ref_tvalid),
       .o_ref_tready (ref_tready),
       .i_ref_tdata  (ref_tdata),
@@ -407,6 +439,18 @@ module tb_isac #(
     logic [AXI_DATA_W-1:0] list_entries[int];
     logic [31:0] dut_cells[];
     int entries_found = -1;
+    logic [AXI_DATA_W-1:0] failed_rows[int];
+    bit trailing_drops = 1'b0;
+
+    // Channel map and time stamp
+    bit chan_en = 1'b0;
+    bit chan_done = 1'b0;
+    logic [15:0][31:0] map_opening;
+    logic [15:0][31:0] chan_words;
+    logic [15:0][31:0] chan_opening;
+    logic [AXI_DATA_W-1:0] chan_failed[int];
+    int chan_row_words = -1;
+    longint first_beat = -1;
   endclass
 
   // One write burst as seen on the port, with its data
@@ -424,11 +468,13 @@ module tb_isac #(
   // A map or list header written with VALID set
   class header_event;
     bit is_list;
+    bit is_chan;
     int ctx;
     logic [15:0][31:0] words;
     logic [15:0][31:0] opening;
     int row_words;
     logic [AXI_DATA_W-1:0] entries[int];
+    logic [AXI_DATA_W-1:0] failed_rows[int];
     longint b_cycle;
   endclass
 
@@ -447,6 +493,7 @@ module tb_isac #(
   int model_bad_bin = 300;
   lh_cfar_cfg_t model_cfar = CFAR_RESET;
   bit model_list_vs_tlm = 1'b0;
+  bit model_chan_en = 1'b0;
   mailbox #(header_event) header_events = new();
 
   // Region bookkeeping per context, from the headers as written
@@ -459,8 +506,21 @@ module tb_isac #(
   int ctx_symbols[NUM_CTX];
   int ctx_rows_pending[NUM_CTX];
   bit ctx_row_written[NUM_CTX][int];
+  logic [AXI_DATA_W-1:0] ctx_row_failed[NUM_CTX][int];
   logic [15:0][31:0] ctx_header[NUM_CTX];
   logic [15:0][31:0] ctx_opening[NUM_CTX];
+
+  // Channel map bookkeeping per context
+  ctx_state_e chan_state[NUM_CTX];
+  int chan_symbols[NUM_CTX];
+  int chan_rows_pending[NUM_CTX];
+  bit chan_row_written[NUM_CTX][int];
+  logic [AXI_DATA_W-1:0] chan_row_failed[NUM_CTX][int];
+  logic [15:0][31:0] chan_header[NUM_CTX];
+  logic [15:0][31:0] chan_opening[NUM_CTX];
+  int chan_row_writes = 0;
+  int stamps_checked = 0;
+  int stamps_unwatched = 0;
 
   // List bookkeeping per context, from the list writes as seen on the bus
   ctx_state_e list_state[NUM_CTX];
@@ -568,12 +628,52 @@ module tb_isac #(
     return int'((addr - LIST_BASE) / LIST_CTX_STRIDE);
   endfunction
 
+  function automatic int chan_header_context(logic [ADDR_W-1:0] addr);
+    if (addr < CHMAP_HDR_BASE || addr >= CHMAP_HDR_BASE + 40'(NUM_CTX * CHMAP_HDR_BYTES)) return -1;
+    return int'((addr - CHMAP_HDR_BASE) / 40'(CHMAP_HDR_BYTES));
+  endfunction
+
+  function automatic int chan_row_context(logic [ADDR_W-1:0] addr);
+    if (addr < CHMAP_BASE || addr >= CHMAP_BASE + 40'(NUM_CTX) * CHMAP_CTX_STRIDE) return -1;
+    return int'((addr - CHMAP_BASE) / CHMAP_CTX_STRIDE);
+  endfunction
+
   function automatic logic [ADDR_W-1:0] list_region(int ctx);
     return LIST_BASE + 40'(ctx) * LIST_CTX_STRIDE;
   endfunction
 
   function automatic logic [ADDR_W-1:0] burst_end(logic [ADDR_W-1:0] addr, int len);
     return addr + 40'(16 * len + 15);
+  endfunction
+
+  // Channel map writes: headers anywhere, rows only between the headers
+  function automatic void check_chan_aw(wr_burst b, logic [ADDR_W-1:0] last);
+    int ctx;
+    if (!CHAN_MAP) fail($sformatf("channel map write %h in a build without it", b.addr));
+    ctx = chan_header_context(b.addr);
+    if (ctx >= 0) begin
+      if (chan_header_context(last) != ctx)
+        fail($sformatf("channel map header write %h len %0d crosses a context", b.addr, b.len));
+      b.rows_pending = chan_rows_pending[ctx];
+      return;
+    end
+    ctx = chan_row_context(b.addr);
+    chan_row_writes++;
+    if (chan_row_context(last) != ctx)
+      fail($sformatf("channel map write %h len %0d outside the region", b.addr, b.len));
+    else if (chan_state[ctx] != CTX_OPEN)
+      fail($sformatf(
+           "channel map row write %h to context %0d before its opening header response", b.addr, ctx
+           ));
+    else if (last >= CHMAP_BASE + 40'(ctx) * CHMAP_CTX_STRIDE +
+             40'(NUM_CH * RANGE_BINS * 4 * chan_symbols[ctx]))
+      fail($sformatf(
+           "channel map row write %h beyond %0d rows of %0d cells",
+           b.addr,
+           NUM_CH * RANGE_BINS,
+           chan_symbols[ctx]
+           ));
+    else chan_rows_pending[ctx]++;
   endfunction
 
   // Address checks when a burst is accepted
@@ -595,7 +695,9 @@ module tb_isac #(
         if (!MAP_EXPORT_EN)
           fail($sformatf("map write %h in a build without the map export", b.addr));
         ctx = header_context(b.addr);
-        if (ctx >= 0) begin
+        if (chan_header_context(b.addr) >= 0 || chan_row_context(b.addr) >= 0)
+          check_chan_aw(b, last);
+        else if (ctx >= 0) begin
           if (header_context(last) != ctx)
             fail($sformatf("map header write %h len %0d crosses a context", b.addr, b.len));
           b.rows_pending = ctx_rows_pending[ctx];
@@ -711,6 +813,66 @@ module tb_isac #(
     void'(header_events.try_put(event_data));
   endfunction
 
+  // Channel map headers and rows when their write response arrives
+  function automatic void chan_write_done(wr_burst b);
+    int ctx;
+    int word;
+    int first_word;
+    header_event event_data;
+
+    ctx = chan_header_context(b.addr);
+    if (ctx < 0) begin
+      ctx = chan_row_context(b.addr);
+      if (chan_rows_pending[ctx] > 0) chan_rows_pending[ctx]--;
+      word = int'((b.addr - CHMAP_BASE - 40'(ctx) * CHMAP_CTX_STRIDE) / 16);
+      for (int beat = 0; beat <= b.len; beat++)
+      if (b.resp == AXI_RESP_OKAY) chan_row_written[ctx][word+beat] = 1'b1;
+      else chan_row_failed[ctx][word+beat] = b.data[beat];
+      return;
+    end
+
+    first_word = int'((b.addr - CHMAP_HDR_BASE - 40'(ctx * CHMAP_HDR_BYTES)) / 4);
+    for (int beat = 0; beat <= b.len; beat++)
+    for (int lane = 0; lane < 4; lane++) begin
+      word = first_word + 4 * beat + lane;
+      if (word < 16) chan_header[ctx][word] = b.data[beat][32*lane+:32];
+    end
+    if (first_word > 4 || first_word + 4 * (b.len + 1) <= 4) return;
+
+    if (!chan_header[ctx][4][0]) begin
+      if (chan_state[ctx] == CTX_OPEN)
+        fail($sformatf("context %0d: second opening channel map header without a final one", ctx));
+      chan_state[ctx]   = CTX_OPEN;
+      chan_opening[ctx] = chan_header[ctx];
+      chan_symbols[ctx] = int'(chan_header[ctx][2]);
+      chan_row_written[ctx].delete();
+      chan_row_failed[ctx].delete();
+      if (!(chan_symbols[ctx] inside {128, 256, 512}))
+        fail($sformatf(
+             "context %0d: opening channel map header gives M = %0d", ctx, chan_symbols[ctx]));
+      return;
+    end
+
+    if (chan_state[ctx] != CTX_OPEN)
+      fail($sformatf("context %0d: final channel map header without an opening one", ctx));
+    if (b.rows_pending != 0)
+      fail($sformatf(
+           "context %0d: final channel map header sent with %0d row bursts unanswered",
+           ctx,
+           b.rows_pending
+           ));
+    chan_state[ctx] = CTX_CLOSED;
+    event_data = new();
+    event_data.is_chan = 1'b1;
+    event_data.ctx = ctx;
+    event_data.words = chan_header[ctx];
+    event_data.opening = chan_opening[ctx];
+    event_data.row_words = chan_row_written[ctx].num();
+    event_data.failed_rows = chan_row_failed[ctx];
+    event_data.b_cycle = b.b_cycle;
+    void'(header_events.try_put(event_data));
+  endfunction
+
   // Header and row bookkeeping when a write response arrives
   function automatic void write_done(wr_burst b);
     int ctx;
@@ -721,15 +883,21 @@ module tb_isac #(
     if (b.resp != AXI_RESP_OKAY) monitor_axi_errors++;
     if (b.id == AXI_ID_LIST) list_write_done(b);
     if (b.id != AXI_ID_MAP) return;
+    if (chan_header_context(b.addr) >= 0 || chan_row_context(b.addr) >= 0) begin
+      chan_write_done(b);
+      return;
+    end
 
     ctx = header_context(b.addr);
     if (ctx < 0) begin
       ctx = row_context(b.addr);
       if (ctx < 0) return;
       if (ctx_rows_pending[ctx] > 0) ctx_rows_pending[ctx]--;
-      if (b.resp == AXI_RESP_OKAY)
-        for (int beat = 0; beat <= b.len; beat++)
-        ctx_row_written[ctx][int'((b.addr-MAP_BASE-40'(ctx)*MAP_CTX_STRIDE)/16)+beat] = 1'b1;
+      word = int'((b.addr - MAP_BASE - 40'(ctx) * MAP_CTX_STRIDE) / 16);
+      // Failed rows keep the data as sent, which the map and list checks use
+      for (int beat = 0; beat <= b.len; beat++)
+      if (b.resp == AXI_RESP_OKAY) ctx_row_written[ctx][word+beat] = 1'b1;
+      else ctx_row_failed[ctx][word+beat] = b.data[beat];
       return;
     end
 
@@ -748,6 +916,7 @@ module tb_isac #(
       ctx_opening[ctx] = ctx_header[ctx];
       ctx_symbols[ctx] = int'(ctx_header[ctx][2]);
       ctx_row_written[ctx].delete();
+      ctx_row_failed[ctx].delete();
       if (!(ctx_symbols[ctx] inside {128, 256, 512}))
         fail($sformatf("context %0d: first header gives M = %0d", ctx, ctx_symbols[ctx]));
       return;
@@ -764,6 +933,7 @@ module tb_isac #(
     event_data.words = ctx_header[ctx];
     event_data.opening = ctx_opening[ctx];
     event_data.row_words = ctx_row_written[ctx].num();
+    event_data.failed_rows = ctx_row_failed[ctx];
     event_data.b_cycle = b.b_cycle;
     void'(header_events.try_put(event_data));
   endfunction
@@ -779,6 +949,11 @@ module tb_isac #(
       ctx_state[k] = CTX_CLOSED;
       ctx_rows_pending[k] = 0;
       ctx_row_written[k].delete();
+      ctx_row_failed[k].delete();
+      chan_state[k] = CTX_CLOSED;
+      chan_rows_pending[k] = 0;
+      chan_row_written[k].delete();
+      chan_row_failed[k].delete();
       list_state[k] = CTX_CLOSED;
       list_pending[k] = 0;
       list_next_entry[k] = 0;
@@ -866,16 +1041,19 @@ module tb_isac #(
   int marker_beats_seen = 0;
   bit marker_armed = 1'b0;
   frame_rec sample_watch[$];
+  longint ch0_cycle[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rx_beats = '{default: 0};
+      ch0_cycle.delete();
       marker_armed = 1'b0;
       sample_watch.delete();
     end else begin
       if (tx_marker) marker_armed = 1'b1;
       for (int c = 0; c < NUM_CH; c++) begin
         if (!(rx_tvalid[c] && rx_tready[c])) continue;
+        if (c == 0) ch0_cycle.push_back(cycle);
         if (c == 0 && marker_armed) begin
           marker_beat = rx_beats[0];
           marker_beats_seen++;
@@ -913,9 +1091,51 @@ module tb_isac #(
       planned[i].last_beat = marker_beat + (longint'(planned[i].scene.marker_offset) +
           planned[i].scene.symbol_start(last) +
           longint'(planned[i].scene.cp_length(last) + FFT_N - 1)) / 2;
+      planned[i].first_beat = marker_beat + (longint'(planned[i].scene.marker_offset) +
+          planned[i].scene.symbol_start(planned[i].first_symbol)) / 2;
       planned[i].watched = 1'b1;
       sample_watch.push_back(planned[i]);
     end
+  endfunction
+
+  // Model channel spectra as little-endian binary64 pairs, for check_map.py
+  function automatic void dump_channels(frame_rec f, string path);
+    int fd;
+    logic [63:0] bits;
+    fd = $fopen(path, "wb");
+    foreach (f.tlm.chan_re[i]) begin
+      bits = $realtobits(f.tlm.chan_re[i]);
+      $fwrite(fd, "%u%u", bits[31:0], bits[63:32]);
+      bits = $realtobits(f.tlm.chan_im[i]);
+      $fwrite(fd, "%u%u", bits[31:0], bits[63:32]);
+    end
+    $fclose(fd);
+  endfunction
+
+  // Time stamp of a frame: the time base in the cycle channel 0 took the beat
+  // with the frame's first sample. Frames planned by hand have no port watch
+  // and take the stamp of their map header, so their headers still agree.
+  function automatic bit frame_stamp(frame_rec f, output logic [63:0] stamp);
+    stamp = '0;
+    if (f.first_beat >= 0 && f.first_beat < longint'(ch0_cycle.size())) begin
+      stamp = time_origin + 64'(ch0_cycle[f.first_beat]);
+      return 1'b1;
+    end
+    if (f.map_done) stamp = {f.map_words[13], f.map_words[12]};
+    else if (f.chan_done) stamp = {f.chan_words[13], f.chan_words[12]};
+    else if (f.list_done) stamp = {f.list_words[13], f.list_words[12]};
+    return 1'b0;
+  endfunction
+
+  function automatic void check_stamp(frame_rec f, string header, logic [15:0][31:0] words);
+    logic [63:0] stamp;
+    if (!CHAN_MAP) return;
+    if (frame_stamp(f, stamp)) stamps_checked++;
+    else stamps_unwatched++;
+    if ({words[13], words[12]} != stamp)
+      fail($sformatf(
+           "frame %0d: %s time stamp %h, expected %h", f.seq, header, {words[13], words[12]}, stamp
+           ));
   endfunction
 
   // Expected frames
@@ -939,7 +1159,9 @@ module tb_isac #(
     f.check_targets = model_targets;
     f.cfar = model_cfar;
     f.list_vs_tlm = model_list_vs_tlm;
+    f.chan_en = model_chan_en;
     f.tlm = new();
+    f.tlm.keep_channels = model_chan_en;
     f.tlm.range_start = range_start;
     f.tlm.coef_en = model_coef_en;
     f.tlm.win_en = model_win_en;
@@ -992,12 +1214,14 @@ module tb_isac #(
     if (dump) begin
       $fclose(fd_samples);
       $fclose(fd_refs);
+      if (f.chan_en) dump_channels(f, {prefix, "_chan_model.bin"});
       fd_meta = $fopen({prefix, "_meta.txt"}, "w");
       $fdisplay(fd_meta, "symbols %0d", num_symbols);
       $fdisplay(fd_meta, "range_start %0d", range_start);
       $fdisplay(fd_meta, "clutter_en 0");
       $fdisplay(fd_meta, "coef_en 0");
       $fdisplay(fd_meta, "win_en 0");
+      if (f.chan_en) $fdisplay(fd_meta, "chan_en 1");
       $fwrite(fd_meta, "scale");
       for (int i = 0; i < NUM_SCALES; i++) $fwrite(fd_meta, " %0d", f.tlm.scale[i]);
       $fwrite(fd_meta, "\ncoef");
@@ -1057,7 +1281,7 @@ module tb_isac #(
     for (int row = 0; row < RANGE_BINS; row++) begin
       row_base = MAP_BASE + 40'(ctx) * MAP_CTX_STRIDE + 40'(row * m * 4);
       for (int d = 0; d < m; d++) begin
-        if (d % 4 == 0) word = u_mem.peek(64'(row_base + 40'(4 * d)));
+        if (d % 4 == 0) word = map_row_word(f, ctx, (row * m + d) / 4);
         bits = word[32*(d%4)+:32];
         value = $bitstoreal(lh_tlm::binary32_to_bits64(bits));
         dut_map.map[row*m+d] = value;
@@ -1145,6 +1369,17 @@ module tb_isac #(
     end
   endtask
 
+  // A map word as the block sent it: from memory, or from the bus where the
+  // write failed, which must then have left memory as it was
+  function automatic logic [127:0] map_row_word(frame_rec f, int ctx, int index);
+    logic [127:0] word;
+    word = u_mem.peek(64'(MAP_BASE + 40'(ctx) * MAP_CTX_STRIDE + 40'(16 * index)));
+    if (!f.failed_rows.exists(index)) return word;
+    if (word == f.failed_rows[index])
+      fail($sformatf("frame %0d: map word %0d in memory after its write failed", f.seq, index));
+    return f.failed_rows[index];
+  endfunction
+
   // Map cells of a frame as written, the detector's input in builds with the map export
   function automatic void capture_cells(frame_rec f, int ctx);
     logic [127:0] word;
@@ -1152,7 +1387,7 @@ module tb_isac #(
     m = f.num_symbols;
     f.dut_cells = new[RANGE_BINS * m];
     for (int index = 0; index < RANGE_BINS * m; index += 4) begin
-      word = u_mem.peek(64'(MAP_BASE + 40'(ctx) * MAP_CTX_STRIDE + 40'(4 * index)));
+      word = map_row_word(f, ctx, index / 4);
       for (int lane = 0; lane < 4; lane++) f.dut_cells[index+lane] = word[32*lane+:32];
     end
   endfunction
@@ -1233,6 +1468,14 @@ module tb_isac #(
     $fclose(list_fd);
   endfunction
 
+  function automatic void set_stamp(frame_rec f, ref logic [31:0] header[16]);
+    logic [63:0] stamp;
+    if (frame_stamp(f, stamp)) stamps_checked++;
+    else stamps_unwatched++;
+    header[12] = stamp[31:0];
+    header[13] = stamp[63:32];
+  endfunction
+
   // Compare the list of a frame with the detector model. With the map export
   // the model runs on the cells the block wrote, which are checked against the
   // frame model on their own, and every word must match. Without it the model
@@ -1275,6 +1518,7 @@ module tb_isac #(
     // Opening and final headers
     lh_cfar_model::header_words(expected, f.num_symbols, f.cfar, 32'(f.seq), f.expect_flags,
                                 f.range_start, f.ctx, 1'b0, header);
+    if (CHAN_MAP) set_stamp(f, header);
     for (int w = 0; w < 16; w++)
       if (f.list_opening[w] != header[w])
         fail($sformatf(
@@ -1286,6 +1530,7 @@ module tb_isac #(
              ));
     lh_cfar_model::header_words(expected, f.num_symbols, f.cfar, 32'(f.seq), f.expect_flags,
                                 f.range_start, f.ctx, 1'b1, header);
+    if (CHAN_MAP) set_stamp(f, header);
     for (int w = 0; w < 16; w++)
       if (f.list_words[w] != header[w])
         fail($sformatf(
@@ -1396,23 +1641,242 @@ module tb_isac #(
            event_data.words[7],
            event_data.ctx
            ));
-    for (int w = 8; w < 16; w++)
+    f.map_opening = event_data.opening;
+    for (int w = 8; w < 16; w++) begin
+      if (CHAN_MAP && (w == 12 || w == 13)) continue;
       if (event_data.words[w] != 0)
         fail($sformatf("frame %0d: header word %0d is %h", seq, w, event_data.words[w]));
+      if (event_data.opening[w] != 0)
+        fail($sformatf("frame %0d: opening header word %0d is %h", seq, w, event_data.opening[w]));
+    end
+    check_stamp(f, "opening map header", event_data.opening);
+    check_stamp(f, "final map header", event_data.words);
 
+    f.failed_rows = event_data.failed_rows;
+
+    // Drops that can only be the last symbols of the frame go into the model
+    if (f.trailing_drops && f.header_dropped > 0 && f.header_dropped <= f.num_symbols) begin
+      for (int s = f.num_symbols - f.header_dropped; s < f.num_symbols; s++) f.tlm.drop_symbol(s);
+      f.tlm.finish_frame();
+      f.compare_cells = 1'b1;
+      $display("frame %0d: model with its last %0d symbols dropped", seq, f.header_dropped);
+    end
+    if (f.failed_rows.num() != 0 && !(f.expect_flags & FLAG_AXI_ERROR))
+      fail($sformatf("frame %0d: %0d map words failed", seq, f.failed_rows.num()));
     if (f.expect_map) begin
-      if (event_data.row_words != RANGE_BINS * f.num_symbols / 4)
+      if (event_data.row_words + f.failed_rows.num() != RANGE_BINS * f.num_symbols / 4)
         fail($sformatf(
-             "frame %0d: %0d of %0d map words written",
+             "frame %0d: %0d of %0d map words written, %0d failed",
              seq,
              event_data.row_words,
-             RANGE_BINS * f.num_symbols / 4
+             RANGE_BINS * f.num_symbols / 4,
+             f.failed_rows.num()
              ));
       if (f.compare_cells) check_map(f, event_data.ctx);
       if (CFAR_EN) capture_cells(f, event_data.ctx);
     end else if (event_data.row_words != 0)
       fail($sformatf(
            "frame %0d: %0d map words written to a headers-only frame", seq, event_data.row_words));
+  endtask
+
+  function automatic void chan_header_arrived(frame_rec f, header_event event_data);
+    if (!f.chan_en) fail($sformatf("frame %0d: channel map without CHAN_EN", f.seq));
+    if (f.chan_done) fail($sformatf("frame %0d: second final channel map header", f.seq));
+    f.chan_done = 1'b1;
+    f.chan_words = event_data.words;
+    f.chan_opening = event_data.opening;
+    f.chan_failed = event_data.failed_rows;
+    f.chan_row_words = event_data.row_words;
+  endfunction
+
+  // A channel map word as the block sent it
+  function automatic logic [127:0] chan_row_word(frame_rec f, int index);
+    logic [127:0] word;
+    word = u_mem.peek(64'(CHMAP_BASE + 40'(f.ctx) * CHMAP_CTX_STRIDE + 40'(16 * index)));
+    if (!f.chan_failed.exists(index)) return word;
+    if (word == f.chan_failed[index])
+      fail($sformatf(
+           "frame %0d: channel map word %0d in memory after its write failed", f.seq, index));
+    return f.chan_failed[index];
+  endfunction
+
+  // Channel map headers and cells, once the power map is in. Each cell is
+  // checked against the model within the specification's bound, for its
+  // format, and with the other channels against the power map cell.
+  task automatic check_chan_map(frame_rec f);
+    logic [31:0] expected[16];
+    logic [127:0] word;
+    logic [31:0] bits;
+    logic signed [11:0] mantissa_i;
+    logic signed [11:0] mantissa_q;
+    logic signed [7:0] exponent;
+    real value_re;
+    real value_im;
+    real model_re;
+    real model_im;
+    real chan_largest;
+    real map_largest;
+    real power;
+    real map_value;
+    real error;
+    int m;
+    int index;
+    int bad_cells;
+    int bad_format;
+    int bad_sums;
+    int magnitude;
+
+    m = f.num_symbols;
+    foreach (expected[w]) expected[w] = '0;
+    expected[0] = CHMAP_MAGIC;
+    expected[1] = 32'(f.seq);
+    expected[2] = 32'(m);
+    expected[6] = 32'(f.range_start);
+    expected[7] = 32'(f.ctx);
+    for (int w = 0; w < 16; w++) begin
+      if (w inside {3, 4, 5, 12, 13}) continue;
+      if (f.chan_opening[w] != expected[w])
+        fail($sformatf(
+             "frame %0d: opening channel map header word %0d is %h, expected %h",
+             f.seq,
+             w,
+             f.chan_opening[w],
+             expected[w]
+             ));
+      if (f.chan_words[w] != expected[w])
+        fail($sformatf(
+             "frame %0d: final channel map header word %0d is %h, expected %h",
+             f.seq,
+             w,
+             f.chan_words[w],
+             expected[w]
+             ));
+    end
+    if (f.chan_opening[4] != 0)
+      fail($sformatf("frame %0d: opening channel map header flags %h", f.seq, f.chan_opening[4]));
+    if ((f.chan_words[4] & ~FLAG_OVERFLOW) != f.expect_flags)
+      fail($sformatf(
+           "frame %0d: channel map flags %h, expected %h", f.seq, f.chan_words[4], f.expect_flags));
+    if (f.chan_words[3] != f.map_words[3] || f.chan_words[5] != f.map_words[5])
+      fail($sformatf(
+           "frame %0d: channel map exponent %0d and drops %0d, map %0d and %0d",
+           f.seq,
+           f.chan_words[3],
+           f.chan_words[5],
+           f.map_words[3],
+           f.map_words[5]
+           ));
+    check_stamp(f, "opening channel map header", f.chan_opening);
+    check_stamp(f, "final channel map header", f.chan_words);
+    if (f.chan_failed.num() != 0 && !(f.expect_flags & FLAG_AXI_ERROR))
+      fail($sformatf("frame %0d: %0d channel map words failed", f.seq, f.chan_failed.num()));
+    if (!f.expect_map) begin
+      if (f.chan_row_words != 0)
+        fail($sformatf(
+             "frame %0d: %0d channel map words written to a headers-only frame",
+             f.seq,
+             f.chan_row_words
+             ));
+      return;
+    end
+    if (f.chan_row_words + f.chan_failed.num() != NUM_CH * RANGE_BINS * m / 4) begin
+      fail($sformatf(
+           "frame %0d: %0d of %0d channel map words written, %0d failed",
+           f.seq,
+           f.chan_row_words,
+           NUM_CH * RANGE_BINS * m / 4,
+           f.chan_failed.num()
+           ));
+      return;
+    end
+
+    chan_largest = f.tlm.max_chan();
+    map_largest = f.tlm.max_cell();
+    bad_cells = 0;
+    bad_format = 0;
+    bad_sums = 0;
+    for (int row = 0; row < RANGE_BINS; row++) begin
+      for (int d = 0; d < m; d++) begin
+        power = 0.0;
+        for (int c = 0; c < NUM_CH; c++) begin
+          index = (c * RANGE_BINS + row) * m + d;
+          word = chan_row_word(f, index / 4);
+          bits = word[32*(index%4)+:32];
+          mantissa_i = bits[11:0];
+          mantissa_q = bits[23:12];
+          exponent = bits[31:24];
+          value_re = real'(mantissa_i) * $pow(2.0, real'(exponent));
+          value_im = real'(mantissa_q) * $pow(2.0, real'(exponent));
+          power += value_re * value_re + value_im * value_im;
+
+          // Zero only at the lowest exponent, and a full mantissa above it
+          magnitude = mantissa_i < 0 ? -int'(mantissa_i) : int'(mantissa_i);
+          if (mantissa_q > 0 && int'(mantissa_q) > magnitude) magnitude = int'(mantissa_q);
+          if (mantissa_q < 0 && -int'(mantissa_q) > magnitude) magnitude = -int'(mantissa_q);
+          if ((magnitude == 0 && int'(exponent) != CHAN_E_ZERO) ||
+              (int'(exponent) > CHAN_E_ZERO && magnitude < CHAN_MANTISSA_MIN)) begin
+            if (bad_format < REPORT_LIMIT)
+              $display(
+                  "  frame %0d channel %0d cell (%0d, %0d): %h not normalised",
+                  f.seq,
+                  c,
+                  row,
+                  d,
+                  bits
+              );
+            bad_format++;
+          end
+
+          if (!f.compare_cells) continue;
+          model_re = f.tlm.chan_re[f.tlm.chan_index(c, row, d)];
+          model_im = f.tlm.chan_im[f.tlm.chan_index(c, row, d)];
+          error = $sqrt((value_re - model_re) ** 2 + (value_im - model_im) ** 2);
+          if (error > $sqrt(model_re ** 2 + model_im ** 2) / 1024.0 + chan_largest / 4096.0) begin
+            if (bad_cells < REPORT_LIMIT)
+              $display(
+                  "  frame %0d channel %0d cell (%0d, %0d): %h = (%g, %g), model (%g, %g)",
+                  f.seq,
+                  c,
+                  row,
+                  d,
+                  bits,
+                  value_re,
+                  value_im,
+                  model_re,
+                  model_im
+              );
+            bad_cells++;
+          end
+        end
+
+        // The channels add up to the power map cell as written
+        word = map_row_word(f, f.ctx, (row * m + d) / 4);
+        map_value = $bitstoreal(lh_tlm::binary32_to_bits64(word[32*(d%4)+:32]));
+        error = power > map_value ? power - map_value : map_value - power;
+        if (error > map_largest / 4096.0 + map_value / 256.0) begin
+          if (bad_sums < REPORT_LIMIT)
+            $display(
+                "  frame %0d cell (%0d, %0d): channels sum to %g, map %g",
+                f.seq,
+                row,
+                d,
+                power,
+                map_value
+            );
+          bad_sums++;
+        end
+      end
+    end
+    $display(
+        "frame %0d: channel map of %0d cells, %0d outside the bound, %0d badly formed, %0d sums off the map",
+        f.seq, NUM_CH * RANGE_BINS * m, bad_cells, bad_format, bad_sums);
+    if (bad_cells != 0)
+      fail($sformatf("frame %0d: %0d channel map cells outside the error bound", f.seq, bad_cells));
+    if (bad_format != 0)
+      fail($sformatf("frame %0d: %0d channel map cells not normalised", f.seq, bad_format));
+    if (bad_sums != 0)
+      fail($sformatf(
+           "frame %0d: %0d cells where the channels do not sum to the map", f.seq, bad_sums));
   endtask
 
   function automatic void list_header_arrived(frame_rec f, header_event event_data);
@@ -1463,8 +1927,12 @@ module tb_isac #(
     // LATENCY_LAST counts from channel 0's beat with the last sample
     if (longint'(latency) > last_cycle - f.channel_cycle[0] + LATENCY_SLACK ||
         longint'(latency) + LATENCY_SLACK < last_cycle - f.channel_cycle[0])
-      fail($sformatf("frame %0d: LATENCY_LAST %0d, channel 0 to header at the ports %0d", f.seq,
-                     latency, last_cycle - f.channel_cycle[0]));
+      fail($sformatf(
+           "frame %0d: LATENCY_LAST %0d, channel 0 to header at the ports %0d",
+           f.seq,
+           latency,
+           last_cycle - f.channel_cycle[0]
+           ));
   endtask
 
   initial begin
@@ -1476,8 +1944,8 @@ module tb_isac #(
       seq = int'(event_data.words[1]);
       f   = find_frame(seq);
       $display("cycle %0d: final %s header of frame %0d, context %0d, flags %h", cycle,
-               event_data.is_list ? "list" : "map", seq, event_data.ctx,
-               event_data.words[event_data.is_list?3 : 4]);
+               event_data.is_list ? "list" : event_data.is_chan ? "channel map" : "map", seq,
+               event_data.ctx, event_data.words[event_data.is_list?3 : 4]);
       if (f == null) begin
         fail($sformatf("final header with unexpected sequence number %0d", seq));
         continue;
@@ -1486,9 +1954,12 @@ module tb_isac #(
         fail($sformatf("frame %0d: headers at contexts %0d and %0d", seq, f.ctx, event_data.ctx));
       f.ctx = event_data.ctx;
       if (event_data.is_list) list_header_arrived(f, event_data);
+      else if (event_data.is_chan) chan_header_arrived(f, event_data);
       else map_header_arrived(f, event_data);
-      if ((MAP_EXPORT_EN && !f.map_done) || (CFAR_EN && !f.list_done)) continue;
+      if ((MAP_EXPORT_EN && !f.map_done) || (CFAR_EN && !f.list_done) || (f.chan_en && !f.chan_done))
+        continue;
 
+      if (f.chan_en) check_chan_map(f);
       if (CFAR_EN) check_list(f);
       check_latency(f);
       f.checked = 1'b1;
@@ -1517,6 +1988,7 @@ module tb_isac #(
   logic [31:0] planned_flags[int];
   bit planned_unknown_drops[int];
   bit planned_skips[int];
+  bit trailing_drops[int];
 
   always @(posedge clk) begin
     if (tx_marker) begin
@@ -1595,6 +2067,10 @@ module tb_isac #(
     reg_write(REG_MAP_BASE_HI, 32'(MAP_BASE[39:32]));
     reg_write(REG_LIST_BASE_LO, LIST_BASE[31:0]);
     reg_write(REG_LIST_BASE_HI, 32'(LIST_BASE[39:32]));
+    if (CHAN_MAP) begin
+      reg_write(ADDR_CHAN_BASE_LO, CHMAP_BASE[31:0]);
+      reg_write(ADDR_CHAN_BASE_HI, 32'(CHMAP_BASE[39:32]));
+    end
     reg_write(REG_IRQ_ENABLE, 32'h3F);
   endtask
 
@@ -1658,6 +2134,7 @@ module tb_isac #(
         f.any_dropped   = 1'b1;
         f.compare_cells = 1'b0;
       end
+      f.trailing_drops = trailing_drops.exists(next_seq);
       frames.push_back(f);
       planned.push_back(f);
       total += lengths[i];
@@ -1973,7 +2450,7 @@ module tb_isac #(
            "reference beat offered in the first cycle after reset taken %0d cycles later",
            inject_ref_cycle - release_cycle - 1
            ));
-    if (id != ID_VALUE || id_error)
+    if (id != ID_EXPECTED || id_error)
       fail($sformatf("ID read across reset release gave %h, PSLVERR %0b", id, id_error));
 
     // Reset state
@@ -2360,6 +2837,11 @@ module tb_isac #(
     void'($value$plusargs("name=%s", test_name));
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     $display("test %s", test_name);
+    if ($test$plusargs("chan_en")) begin
+      if (!CHAN_MAP || !MAP_EXPORT_EN) fail("+chan_en needs a build with the channel map");
+      model_chan_en = 1'b1;
+      cfg_extra |= CFG_CHAN_EN;
+    end
     if (CFAR_EN) $fclose($fopen($sformatf("%s/%s_cfar.list", outdir, test_name), "w"));
     case (test_label)
       "top_scene_m128": test_scene(128, 2);
@@ -2383,6 +2865,7 @@ module tb_isac #(
       "top_abort_tokens": test_abort_tokens();
       "top_axi_error_tiles": test_axi_error_tiles();
       "top_axi_error_exports": test_axi_error_exports();
+      "top_axi_error_rows": test_axi_error_rows();
       "top_skip_after_drops": test_skip_after_drops();
       "top_reenable_pending": test_reenable_pending();
       default: begin

@@ -161,12 +161,13 @@ $(foreach t,$(TOP_TESTS) top_fast_mem top_slow_mem $(GAP_TESTS) $(CFAR_TESTS) to
   $(if $($(t)_POST),$($(t)_POST) && )$(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
 
 # Error responses on tile writes and reads, then on map headers and list
-# writes, each error frame followed by a clean one
-ERROR_TESTS := top_axi_error_tiles top_axi_error_exports
+# writes, then on map rows, each error frame followed by a clean one
+ERROR_TESTS := top_axi_error_tiles top_axi_error_exports top_axi_error_rows
 TESTS += $(ERROR_TESTS)
 $(foreach t,$(ERROR_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 1200))
 top_axi_error_tiles_SEED := 17
 top_axi_error_exports_SEED := 19
+top_axi_error_rows_SEED := 23
 
 # The last symbols of a frame dropped with their references stored, then a
 # skipped frame: the mapper is not held and the frame after it is exact
@@ -178,3 +179,18 @@ top_skip_after_drops_TIMEOUT := 1200
 
 $(foreach t,$(ERROR_TESTS) top_skip_after_drops,$(eval $(t)_POST := \
   $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
+
+# With CHAN_MAP=1 (a block with the channel map and the time base port, built
+# in a BUILD folder of its own) the testbench drives the time base and checks
+# every time stamp, and the scene and latency tests write the channel map, the
+# latency test with slow memory
+CHAN_MAP ?= 0
+ifeq ($(CHAN_MAP),1)
+tb_isac_FLAGS += +define+LH_CHAN_MAP
+tb_isac_cfar0_FLAGS += +define+LH_CHAN_MAP
+tb_isac_nomap_FLAGS += +define+LH_CHAN_MAP
+top_scene_m128_ARGS += +chan_en
+top_scene_m512_ARGS += +chan_en
+top_latency_m512_ARGS += +chan_en +axi_mem_lat_min=100 +axi_mem_lat_max=400 +axi_mem_aw_ready=30 \
+  +axi_mem_w_ready=40 +axi_mem_ar_ready=30 +axi_mem_b_valid=40 +axi_mem_r_valid=40
+endif

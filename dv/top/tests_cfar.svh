@@ -167,6 +167,18 @@ task automatic test_nomap_scene();
   end
   test_cfar_scene(128, 1'b0, 1);
   if (row_writes != 0) fail($sformatf("%0d map row bursts", row_writes));
+
+  // No channel map without the map export
+  if (CHAN_MAP) begin
+    logic [31:0] cfg_before;
+    logic [31:0] cfg_after;
+    reg_read(REG_FRAME_CFG, cfg_before);
+    reg_write(REG_FRAME_CFG, frame_cfg(128) | CFG_CHAN_EN, 1'b1);
+    reg_read(REG_FRAME_CFG, cfg_after);
+    if (cfg_after != cfg_before)
+      fail($sformatf("FRAME_CFG %h after a refused CHAN_EN, was %h", cfg_after, cfg_before));
+  end
+  if (chan_row_writes != 0) fail($sformatf("%0d channel map row bursts", chan_row_writes));
 endtask
 
 // The build without the detector writes maps and no list

@@ -7,6 +7,7 @@
 typedef enum int {
   REGION_CT,
   REGION_MAP_HEADER,
+  REGION_MAP_ROW,
   REGION_LIST
 } error_region_e;
 
@@ -45,6 +46,7 @@ function automatic logic [ADDR_W-1:0] region_base(error_region_e region, int ctx
   case (region)
     REGION_CT: return CT_BASE + 40'(ctx) * CT_CTX_STRIDE;
     REGION_MAP_HEADER: return MAP_HDR_BASE + 40'(ctx * MAP_HDR_BYTES);
+    REGION_MAP_ROW: return MAP_BASE + 40'(ctx) * MAP_CTX_STRIDE;
     default: return list_region(ctx);
   endcase
 endfunction
@@ -72,7 +74,7 @@ function automatic armed_error arm_error(string name, error_region_e region, bit
   e.write = write;
   case (region)
     REGION_CT: e.id = write ? AXI_ID_TILE_WR : AXI_ID_TILE_RD;
-    REGION_MAP_HEADER: e.id = AXI_ID_MAP;
+    REGION_MAP_HEADER, REGION_MAP_ROW: e.id = AXI_ID_MAP;
     default: e.id = AXI_ID_LIST;
   endcase
   e.offset = offset;
@@ -410,6 +412,58 @@ task automatic test_axi_error_exports();
     fail("frame 0 has no list entry, so the failed entry write is not covered");
 endtask
 
+// Map row writes of frame 0 answer SLVERR on the first row and DECERR on the
+// row that holds the first reflector's peak. Both headers of frame 0 carry
+// AXI_ERROR, every other map word is in memory, the failed words are not, and
+// the list is exact on the cells as sent. Frame 1 is clean.
+task automatic test_axi_error_rows();
+  localparam int M = 128;
+  lh_scene scene;
+  frame_rec f;
+  armed_error first_row;
+  armed_error peak_row;
+  int row;
+  int column;
+  int found;
+
+  start_error_test();
+  scene = standard_scene(57);
+  row = scene.expected_row(0, 0);
+  column = scene.expected_column(0, M);
+  void'($value$plusargs("error_row=%d", row));
+  planned_flags[0] = FLAG_VALID | FLAG_AXI_ERROR;
+  first_row = arm_error("map row SLVERR", REGION_MAP_ROW, 1'b1, '0, 16, AXI_RESP_SLVERR, 0);
+  peak_row = arm_error("map row DECERR", REGION_MAP_ROW, 1'b1, 40'((row * M + column) * 4), 4,
+                       AXI_RESP_DECERR, 0);
+  fork
+    run_frames(scene, '{M, M}, '{0, 0}, 1'b0, 1'b0);
+    begin
+      while (frames.size() < 2) @(posedge clk);
+      f = find_frame(0);
+      while (!f.checked) @(posedge clk);
+      check_final_headers(f);
+      if (CFAR_EN) check_entries(f, null);
+      if (f.failed_rows.num() != first_row.len + peak_row.len + 2)
+        fail($sformatf("frame 0: %0d map words failed, the two error bursts had %0d", f.failed_rows
+                       .num(), first_row.len + peak_row.len + 2));
+      if (CFAR_EN && !(f.list_words[3] & FLAG_AXI_ERROR))
+        fail("frame 0: list header without AXI_ERROR after the failed map rows");
+
+      // The list holds detections on cells that memory never got
+      found = 0;
+      foreach (f.list_entries[i])
+      if (f.failed_rows.exists((int'(f.list_entries[i][15:0]) * M + int'(f.list_entries[i][31:16])) / 4))
+        found++;
+      $display("frame 0: %0d list entries on failed map words", found);
+      if (CFAR_EN && found == 0)
+        fail("frame 0: no list entry on the failed map words, so the case is not covered");
+    end
+  join
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(2 * M, 0, 0, 0);
+  finish_error_test();
+endtask
+
 // Reference port holds by packet, counted from the marker
 longint ref_hold_run = 0;
 longint ref_hold_worst[int];
@@ -425,21 +479,22 @@ always @(posedge clk) begin
   end else ref_hold_run = 0;
 end
 
-// Map headers are held so that frames 0 to 2 keep every context, and the
-// receive streams stall from the start of the fourth-last symbol of frame 2
-// until frame 3 is due. The block takes the backlog at one beat per two
-// clocks, faster than the engine, so the last symbols of frame 2 find both
-// symbol buffers full and are dropped while their references sit in the
-// store, and frame 3 is skipped. The store must discard the references of
-// both, so the mapper is not held once frame 2's symbols have been used, and
-// frame 4 drops nothing and has an exact map.
+// Map headers are held so that frames 0 to 2 keep every context, and write
+// bursts are refused from symbol block_from of frame 2 until frame 3 is under
+// way. The corner-turn staging fills, the engine stops, and the last symbols of
+// frame 2 are dropped while the mapper, one symbol ahead of the air, fills the
+// reference store. Frame 3 is skipped. Once writes flow again the store must
+// let go of the references of the dropped symbols as the engine reaches them,
+// so the mapper is not held for frames 3 and 4, frame 2 equals the model with
+// its trailing symbols dropped, and frame 4 drops nothing and is exact.
 task automatic test_skip_after_drops();
   localparam int M = 128;
   localparam int SKIPPED = 3;
   localparam int LAST = SKIPPED * M - 1;
-  localparam int STALL_FROM = LAST - 3;
-  localparam longint STALL_CLOCKS = 4 * 2740 + 2000;
-  localparam longint SETTLE_CLOCKS = 4 * 2740;
+  localparam int MIN_DROPS = 4;
+  localparam int UNBLOCK_SYMBOL = 4;
+  localparam longint SYMBOL_CLOCKS = 2740;
+  localparam longint SETTLE_CLOCKS = 4 * SYMBOL_CLOCKS;
   localparam longint HOLD_LIMIT = 64;
   localparam longint SKIP_LIMIT = 1_500_000;
   lh_scene scene;
@@ -450,14 +505,23 @@ task automatic test_skip_after_drops();
   longint since;
   longint due;
   int held_packets;
+  int stored_drops;
+  int refs_at_release;
+  int block_from;
+  bit mapper_held;
 
   start_block();
   u_radio.gap_percent = 0;
   scene = standard_scene(55);
   planned_skips[SKIPPED] = 1'b1;
   planned_unknown_drops[SKIPPED-1] = 1'b1;
+  trailing_drops[SKIPPED-1] = 1'b1;
   u_mem.add_hold_range(64'(MAP_HDR_BASE), 64'(MAP_HDR_BASE + 40'(NUM_CTX * MAP_HDR_BYTES)));
+  if (!$value$plusargs("block_from=%d", block_from)) block_from = LAST - 40;
   release_cycle = -1;
+  refs_at_release = 0;
+  stored_drops = 0;
+  mapper_held = 1'b0;
   fork
     run_frames(scene, '{M, M, M, M, M}, '{0, 0, 0, 0, 0}, 1'b0, 1'b0);
 
@@ -466,20 +530,25 @@ task automatic test_skip_after_drops();
       @(posedge clk);
       foreach (frames[i]) if (frames[i].seq < SKIPPED) frames[i].latency_target = 1'b0;
 
-      // Receive stall and backlog at the end of frame 2
+      // No write accepted from the end of frame 2 into frame 3
       while (!(frames.size() > 0 && frames[0].marker_cycle >= 0)) @(posedge clk);
-      wait_sample(longint'(scene.marker_offset) + scene.symbol_start(STALL_FROM));
-      u_radio.gap_percent = 100;
-      $display("cycle %0d: receive streams stalled at symbol %0d", cycle, STALL_FROM);
-      repeat (STALL_CLOCKS) @(posedge clk);
+      wait_sample(first_useful_sample(scene, block_from));
+      u_mem.set_ready(0, 0, 70);
+      $display("cycle %0d: writes refused from symbol %0d", cycle, block_from);
+      wait_sample(first_useful_sample(scene, SKIPPED * M + UNBLOCK_SYMBOL));
       reg_read(REG_SYM_DROPPED, dropped);
-      if (dropped != 0) fail($sformatf("%0d symbols dropped before the stall ended", dropped));
-      if (ref_last_cycle.size() <= LAST)
-        fail($sformatf("%0d references in at the end of the stall, frame 2 needs %0d",
-                       ref_last_cycle.size(), LAST + 1));
-      u_radio.gap_percent = 0;
+      reg_read(REG_FRAMES_SKIPPED, value);
+      $display("cycle %0d: %0d symbols dropped, %0d frames skipped, %0d reference packets in",
+               cycle, dropped, value, ref_last_cycle.size());
+      if (value != 1) fail($sformatf("FRAMES_SKIPPED %0d with every context held", value));
+
+      // The mapper runs a symbol ahead, so a store with room takes a packet
+      // every symbol
+      refs_at_release = ref_last_cycle.size();
+      mapper_held = refs_at_release > 0 && cycle - ref_last_cycle[$] > 2 * SYMBOL_CLOCKS;
+      u_mem.set_ready(70, 80, 70);
       release_cycle = cycle;
-      $display("cycle %0d: receive streams released", cycle);
+      $display("cycle %0d: writes accepted again, mapper %s", cycle, mapper_held ? "held" : "free");
 
       // Contexts are let go once the skip is counted
       since = cycle;
@@ -504,20 +573,24 @@ task automatic test_skip_after_drops();
   wait_frames_checked(DRAIN_LIMIT);
   check_counters(5 * M, -1, 1, 0);
 
-  // Drops of frame 2, all from the backlog after the stall
+  // Drops of frame 2 are its last symbols, and the store was full of their
+  // references behind the stopped engine
   last_frame = find_frame(SKIPPED - 1);
   reg_read(REG_SYM_DROPPED, dropped);
   $display("frame %0d: %0d symbols dropped, SYM_DROPPED %0d", last_frame.seq,
            last_frame.header_dropped, dropped);
-  if (last_frame.header_dropped < 1 || last_frame.header_dropped > LAST - STALL_FROM + 1)
-    fail($sformatf("frame %0d dropped %0d symbols, the case needs 1 to 4 of its last four",
-                   last_frame.seq, last_frame.header_dropped));
+  if (last_frame.header_dropped < MIN_DROPS)
+    fail($sformatf("frame %0d dropped %0d symbols, the case needs at least %0d", last_frame.seq,
+                   last_frame.header_dropped, MIN_DROPS));
   if (dropped != 32'(M + last_frame.header_dropped))
     fail($sformatf("SYM_DROPPED %0d, expected the skipped frame's %0d and frame %0d's %0d", dropped,
                    M, last_frame.seq, last_frame.header_dropped));
-  for (int s = STALL_FROM; s <= LAST; s++)
-    if (ref_last_cycle.size() > s && ref_last_cycle[s] >= sample_cycle(first_useful_sample(scene, s)))
-      fail($sformatf("reference of symbol %0d came after its first useful sample", s));
+  for (int s = LAST - last_frame.header_dropped + 1; s <= LAST; s++)
+    if (s < refs_at_release) stored_drops++;
+  $display("%0d references of dropped symbols taken while the engine was stopped", stored_drops);
+  if (stored_drops < 2 || !mapper_held)
+    fail($sformatf("%0d references of dropped symbols stored, mapper %s: the store was not full",
+                   stored_drops, mapper_held ? "held" : "free"));
 
   // The mapper is not held for the skipped frame once frame 2 is done with
   // the store, nor for frame 4
