@@ -35,13 +35,14 @@ Not yet run or not met
   the running state, with the enable of the cycle before. That definition
   has not yet completed a run, so the report is printed in CI and not
   counted until a run shows the point hit.
-* Map row writes that get an error response are not tested at the top level,
-  because the top-level scoreboard requires every row word to be written. The
-  map export's own tests answer row writes with errors, and the top-level
-  test ``top_axi_error_exports`` answers the map headers with both errors.
-* ``top_skip_after_drops`` produces one trailing drop before the skipped
-  frame, fewer than the case of DR20 needs to fill the reference store, so the
-  DR20 fix is shown by the divider's unit tests rather than at the top level.
+* ``top_axi_error_rows`` (map row writes answered with SLVERR and DECERR, then
+  a clean frame) and ``top_skip_after_drops`` in its DR20 form (writes refused
+  at the end of frame 2, so that its last symbols are dropped with their
+  references stored before the skipped frame) have not yet completed a run.
+* The top-level testbench drives the time base and checks the time stamps
+  and the channel map only in a build with ``make CHAN_MAP=1``, which needs a
+  block with the ``i_time`` port. Until the block has it, the scene and
+  latency tests run without the channel map, and those checks have not run.
 
 Open points
 -----------
