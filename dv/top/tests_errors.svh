@@ -433,7 +433,8 @@ task automatic test_axi_error_rows();
   void'($value$plusargs("error_row=%d", row));
   planned_flags[0] = FLAG_VALID | FLAG_AXI_ERROR;
   first_row = arm_error("map row SLVERR", REGION_MAP_ROW, 1'b1, '0, 16, AXI_RESP_SLVERR, 0);
-  peak_row = arm_error("map row DECERR", REGION_MAP_ROW, 1'b1, 40'((row * M + column) * 4), 4,
+  // The memory model matches a range by the start of a burst
+  peak_row = arm_error("map row DECERR", REGION_MAP_ROW, 1'b1, 40'(row * M * 4), M * 4,
                        AXI_RESP_DECERR, 0);
   fork
     run_frames(scene, '{M, M}, '{0, 0}, 1'b0, 1'b0);
