@@ -36,9 +36,11 @@ Not yet run or not met
   has not yet completed a run, so the report is printed in CI and not
   counted until a run shows the point hit.
 * ``top_axi_error_rows`` (map row writes answered with SLVERR and DECERR, then
-  a clean frame) and ``top_skip_after_drops`` in its DR20 form (writes refused
-  at the end of frame 2, so that its last symbols are dropped with their
-  references stored before the skipped frame) have not yet completed a run.
+  a clean frame) failed its first run because its DECERR range did not hold
+  the start of a burst. The corrected test has not run. ``top_skip_after_drops``
+  in its DR20 form (writes refused at the end of frame 2, so that its last
+  symbols are dropped with their references stored before the skipped frame)
+  has not yet completed a run.
 * The top-level testbench drives the time base and checks the time stamps
   and the channel map only in a build with ``make CHAN_MAP=1``, which needs a
   block with the ``i_time`` port. Until the block has it, the scene and
