@@ -34,13 +34,12 @@ Not yet run or not met
   the cover point ``c_abort_frame_start`` was mended. In the last complete
   run every line and branch figure met the target and 30 of 31 cover points
   were hit. The mended point is hit twice by ``top_abort_start``.
-* Map row writes that get an error response are not tested at the top level,
-  because the top-level scoreboard requires every row word to be written. The
-  map export's own tests answer row writes with errors, and the top-level
-  test ``top_axi_error_exports`` answers the map headers with both errors.
-* ``top_skip_after_drops`` produces one trailing drop before the skipped
-  frame, fewer than the case of DR20 needs to fill the reference store, so the
-  DR20 fix is shown by the divider's unit tests rather than at the top level.
+* ``top_axi_error_rows`` (map row writes answered with SLVERR and DECERR, then
+  a clean frame) failed its first run because its DECERR range did not hold
+  the start of a burst. The corrected test has not run. ``top_skip_after_drops``
+  in its DR20 form (writes refused at the end of frame 2, so that its last
+  symbols are dropped with their references stored before the skipped frame)
+  has not yet completed a run.
 
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
