@@ -313,4 +313,4 @@ work (AR1 to AR8).
      - medium
      - The reorder buffer and the write path are sized for the peak, and the
        README states the peak and average memory load.
-     - The Lhotse-ISAC scene and latency tests with the channel map on
+     - ``top_scene_m512``, ``top_latency_m512`` (channel map on, slow memory), ``mapx_chan_m512``

@@ -1,7 +1,7 @@
 // Invariants of the requirements, watched at the ports of lh_isac
 //
-// A bus monitor follows the AW, W and B channels and keeps, for the map region
-// and the list region of each context, whether an opening header has been
+// A bus monitor follows the AW, W and B channels and keeps, for the map, the
+// channel map and the list region of each context, whether an opening header has been
 // answered and whether the final header has been sent. Base addresses come
 // from accepted APB writes. Every check below is a concurrent assertion. Most
 // assert a flag that the monitor raises in the clock after the offending
@@ -54,8 +54,15 @@ module lh_isac_invariants
     TARGET_MAP_ROWS,
     TARGET_LIST_HEADER,
     TARGET_LIST_ENTRIES,
+    TARGET_CHAN_HEADER,
+    TARGET_CHAN_ROWS,
     TARGET_OTHER
   } target_e;
+
+  // Map-like regions, kept apart by kind
+  localparam int KIND_MAP = 0;
+  localparam int KIND_CHAN = 1;
+  localparam int KINDS = 2;
 
   typedef struct {
     logic [AXI_ID_W-1:0] id;
@@ -75,6 +82,7 @@ module lh_isac_invariants
   // Base addresses from accepted APB writes
   logic [ADDR_W-1:0] map_base;
   logic [ADDR_W-1:0] list_base;
+  logic [ADDR_W-1:0] chan_base;
   logic apb_write_done;
   logic apb_read_done;
 
@@ -85,12 +93,15 @@ module lh_isac_invariants
     if (!i_rst_n) begin
       map_base  <= '0;
       list_base <= '0;
+      chan_base <= '0;
     end else if (apb_write_done) begin
       case (i_paddr)
         REG_MAP_BASE_LO: map_base[31:12] <= i_pwdata[31:12];
         REG_MAP_BASE_HI: map_base[39:32] <= i_pwdata[7:0];
         REG_LIST_BASE_LO: list_base[31:12] <= i_pwdata[31:12];
         REG_LIST_BASE_HI: list_base[39:32] <= i_pwdata[7:0];
+        REG_CHAN_BASE_LO: chan_base[31:12] <= i_pwdata[31:12];
+        REG_CHAN_BASE_HI: chan_base[39:32] <= i_pwdata[7:0];
         default: ;
       endcase
     end
@@ -103,6 +114,15 @@ module lh_isac_invariants
     ctx = -1;
     header_base = map_base + MAP_HDR_OFFSET;
     if (id == AXI_ID_MAP) begin
+      if (addr >= chan_base + CHAN_HDR_OFFSET &&
+          addr < chan_base + CHAN_HDR_OFFSET + 40'(NUM_CTX * MAP_HDR_BYTES)) begin
+        ctx = int'((addr - chan_base - CHAN_HDR_OFFSET) / 40'(MAP_HDR_BYTES));
+        return TARGET_CHAN_HEADER;
+      end
+      if (addr >= chan_base && addr < chan_base + 40'(NUM_CTX) * CHAN_CTX_STRIDE) begin
+        ctx = int'((addr - chan_base) / CHAN_CTX_STRIDE);
+        return TARGET_CHAN_ROWS;
+      end
       if (addr >= header_base && addr < header_base + 40'(NUM_CTX * MAP_HDR_BYTES)) begin
         ctx = int'((addr - header_base) / 40'(MAP_HDR_BYTES));
         return TARGET_MAP_HEADER;
@@ -125,19 +145,23 @@ module lh_isac_invariants
     return TARGET_NONE;
   endfunction
 
+  function automatic int kind_of(target_e target);
+    return (target == TARGET_CHAN_HEADER || target == TARGET_CHAN_ROWS) ? KIND_CHAN : KIND_MAP;
+  endfunction
+
   // Monitor state
-  region_state_e map_state[NUM_CTX];
+  region_state_e map_state[KINDS][NUM_CTX];
   region_state_e list_state[NUM_CTX];
-  logic [HEADER_WORDS-1:0][31:0] map_header[NUM_CTX];
+  logic [HEADER_WORDS-1:0][31:0] map_header[KINDS][NUM_CTX];
   logic [HEADER_WORDS-1:0][31:0] list_header[NUM_CTX];
-  logic [31:0] map_open_seq[NUM_CTX];
+  logic [31:0] map_open_seq[KINDS][NUM_CTX];
   logic [31:0] list_open_seq[NUM_CTX];
-  int map_symbols[NUM_CTX];
+  int map_symbols[KINDS][NUM_CTX];
   int list_cap[NUM_CTX];
-  int map_rows_pending[NUM_CTX];
+  int map_rows_pending[KINDS][NUM_CTX];
   int list_entries_pending[NUM_CTX];
   int list_entries[NUM_CTX];
-  longint map_last_row_aw[NUM_CTX];
+  longint map_last_row_aw[KINDS][NUM_CTX];
   longint list_last_entry_aw[NUM_CTX];
   burst_t aw_queue[$];
   logic [AXI_DATA_W:0] w_queue[$];
@@ -187,18 +211,20 @@ module lh_isac_invariants
     w_queue.delete();
     for (int id = 0; id < 4; id++) b_queue[id].delete();
     for (int k = 0; k < NUM_CTX; k++) begin
-      map_state[k] = REGION_CLOSED;
+      for (int kind = 0; kind < KINDS; kind++) begin
+        map_state[kind][k] = REGION_CLOSED;
+        map_header[kind][k] = '0;
+        map_open_seq[kind][k] = '0;
+        map_symbols[kind][k] = 0;
+        map_rows_pending[kind][k] = 0;
+        map_last_row_aw[kind][k] = -1;
+      end
       list_state[k] = REGION_CLOSED;
-      map_header[k] = '0;
       list_header[k] = '0;
-      map_open_seq[k] = '0;
       list_open_seq[k] = '0;
-      map_symbols[k] = 0;
       list_cap[k] = 0;
-      map_rows_pending[k] = 0;
       list_entries_pending[k] = 0;
       list_entries[k] = 0;
-      map_last_row_aw[k] = -1;
       list_last_entry_aw[k] = -1;
     end
     aw_count = 0;
@@ -208,17 +234,18 @@ module lh_isac_invariants
 
   // Header words carried by one W beat
   function automatic void header_beat(burst_t burst, logic [AXI_DATA_W-1:0] data, int ctx,
-                                      bit is_list, output bit flags_seen);
+                                      bit is_list, int kind, output bit flags_seen);
     int first_word;
     logic [ADDR_W-1:0] base;
-    base = is_list ? list_base + 40'(ctx) * LIST_CTX_STRIDE :
-        map_base + MAP_HDR_OFFSET + 40'(ctx * MAP_HDR_BYTES);
+    if (is_list) base = list_base + 40'(ctx) * LIST_CTX_STRIDE;
+    else if (kind == KIND_CHAN) base = chan_base + CHAN_HDR_OFFSET + 40'(ctx * MAP_HDR_BYTES);
+    else base = map_base + MAP_HDR_OFFSET + 40'(ctx * MAP_HDR_BYTES);
     first_word = int'((burst.addr + 40'(16 * burst.beats) - base) / 4);
     flags_seen = 1'b0;
     for (int lane = 0; lane < 4; lane++) begin
       if (first_word + lane >= HEADER_WORDS) continue;
       if (is_list) list_header[ctx][first_word+lane] = data[32*lane+:32];
-      else map_header[ctx][first_word+lane] = data[32*lane+:32];
+      else map_header[kind][ctx][first_word+lane] = data[32*lane+:32];
       if (first_word + lane == (is_list ? LIST_FLAGS_WORD : MAP_FLAGS_WORD)) flags_seen = 1'b1;
     end
   endfunction
@@ -228,6 +255,7 @@ module lh_isac_invariants
     burst_t burst;
     target_e target;
     int ctx;
+    int kind;
     bit flags_seen;
     logic [31:0] flags;
 
@@ -267,17 +295,20 @@ module lh_isac_invariants
             bad_addr   <= i_awaddr;
           end
         end
+        kind = kind_of(target);
         case (target)
-          TARGET_MAP_HEADER: burst.pending_rows = map_rows_pending[ctx];
+          TARGET_MAP_HEADER, TARGET_CHAN_HEADER: burst.pending_rows = map_rows_pending[kind][ctx];
           TARGET_LIST_HEADER: burst.pending_rows = list_entries_pending[ctx];
-          TARGET_MAP_ROWS: begin
-            if (map_state[ctx] != REGION_OPEN) bad_row_closed <= 1'b1;
-            if (last_addr >= map_base + 40'(ctx) * MAP_CTX_STRIDE +
-                40'(RANGE_BINS * 4 * map_symbols[ctx]))
+          TARGET_MAP_ROWS, TARGET_CHAN_ROWS: begin
+            if (map_state[kind][ctx] != REGION_OPEN) bad_row_closed <= 1'b1;
+            if (kind == KIND_CHAN ? last_addr >= chan_base + 40'(ctx) * CHAN_CTX_STRIDE +
+                40'(NUM_CH * RANGE_BINS * 4 * map_symbols[kind][ctx]) :
+                last_addr >= map_base + 40'(ctx) * MAP_CTX_STRIDE +
+                40'(RANGE_BINS * 4 * map_symbols[kind][ctx]))
               bad_row_bounds <= 1'b1;
             bad_addr <= i_awaddr;
-            map_rows_pending[ctx]++;
-            map_last_row_aw[ctx] = burst.index;
+            map_rows_pending[kind][ctx]++;
+            map_last_row_aw[kind][ctx] = burst.index;
           end
           TARGET_LIST_ENTRIES: begin
             if (list_state[ctx] != REGION_OPEN) bad_entry_closed <= 1'b1;
@@ -300,26 +331,27 @@ module lh_isac_invariants
         logic [AXI_DATA_W:0] beat;
         beat = w_queue.pop_front();
         target = classify(aw_queue[0].id, aw_queue[0].addr, ctx);
+        kind = kind_of(target);
         flags_seen = 1'b0;
-        if (target == TARGET_MAP_HEADER)
-          header_beat(aw_queue[0], beat[AXI_DATA_W-1:0], ctx, 1'b0, flags_seen);
+        if (target == TARGET_MAP_HEADER || target == TARGET_CHAN_HEADER)
+          header_beat(aw_queue[0], beat[AXI_DATA_W-1:0], ctx, 1'b0, kind, flags_seen);
         if (target == TARGET_LIST_HEADER)
-          header_beat(aw_queue[0], beat[AXI_DATA_W-1:0], ctx, 1'b1, flags_seen);
+          header_beat(aw_queue[0], beat[AXI_DATA_W-1:0], ctx, 1'b1, kind, flags_seen);
 
         // Opening or final header, decided by VALID
-        if (flags_seen && target == TARGET_MAP_HEADER) begin
-          flags = map_header[ctx][MAP_FLAGS_WORD];
+        if (flags_seen && (target == TARGET_MAP_HEADER || target == TARGET_CHAN_HEADER)) begin
+          flags = map_header[kind][ctx][MAP_FLAGS_WORD];
           if (!flags[0]) begin
-            if (map_state[ctx] != REGION_CLOSED) bad_opening <= 1'b1;
-            map_state[ctx] = REGION_OPENING;
-            map_open_seq[ctx] = map_header[ctx][1];
-            map_symbols[ctx] = int'(map_header[ctx][2]);
+            if (map_state[kind][ctx] != REGION_CLOSED) bad_opening <= 1'b1;
+            map_state[kind][ctx] = REGION_OPENING;
+            map_open_seq[kind][ctx] = map_header[kind][ctx][1];
+            map_symbols[kind][ctx] = int'(map_header[kind][ctx][2]);
           end else begin
-            if (map_state[ctx] != REGION_OPEN) bad_final <= 1'b1;
-            if (map_header[ctx][1] != map_open_seq[ctx]) bad_final_seq <= 1'b1;
-            if (aw_queue[0].pending_rows != 0 || map_last_row_aw[ctx] > aw_queue[0].index)
+            if (map_state[kind][ctx] != REGION_OPEN) bad_final <= 1'b1;
+            if (map_header[kind][ctx][1] != map_open_seq[kind][ctx]) bad_final_seq <= 1'b1;
+            if (aw_queue[0].pending_rows != 0 || map_last_row_aw[kind][ctx] > aw_queue[0].index)
               bad_final_pending <= 1'b1;
-            map_state[ctx] = REGION_CLOSING;
+            map_state[kind][ctx] = REGION_CLOSING;
             aw_queue[0].header_final = 1'b1;
           end
           bad_addr <= aw_queue[0].addr;
@@ -371,12 +403,13 @@ module lh_isac_invariants
         else begin
           burst  = b_queue[i_bid].pop_front();
           target = classify(burst.id, burst.addr, ctx);
+          kind   = kind_of(target);
           case (target)
-            TARGET_MAP_ROWS: map_rows_pending[ctx]--;
+            TARGET_MAP_ROWS, TARGET_CHAN_ROWS: map_rows_pending[kind][ctx]--;
             TARGET_LIST_ENTRIES: list_entries_pending[ctx]--;
-            TARGET_MAP_HEADER: begin
-              if (burst.header_final) map_state[ctx] = REGION_CLOSED;
-              else if (map_state[ctx] == REGION_OPENING) map_state[ctx] = REGION_OPEN;
+            TARGET_MAP_HEADER, TARGET_CHAN_HEADER: begin
+              if (burst.header_final) map_state[kind][ctx] = REGION_CLOSED;
+              else if (map_state[kind][ctx] == REGION_OPENING) map_state[kind][ctx] = REGION_OPEN;
             end
             TARGET_LIST_HEADER: begin
               if (burst.header_final) list_state[ctx] = REGION_CLOSED;
@@ -403,7 +436,7 @@ module lh_isac_invariants
   // Every map and list burst lies whole in one region of one context
   a_write_in_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bad_region)
-  else $error("map or list burst at %h outside the map and list regions", bad_addr);
+  else $error("map or list burst at %h outside the map, channel map and list regions", bad_addr);
 
   // No frame's map or list holds data of another frame
   a_row_in_open_region :

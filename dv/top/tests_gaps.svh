@@ -520,6 +520,10 @@ task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int 
       while (cycle < target - 3 + delta) @(posedge clk);
       reg_write(REG_CTRL, CTRL_ABORT_WRITE);
       wait_sample(start_sample);
+
+      // The write task returns on the edge the port monitor records, so the
+      // monitor is read an edge later
+      @(posedge clk);
       $display("cycle %0d: ABORT written, first sample of the next frame accepted in cycle %0d",
                abort_write_cycle, sample_cycle(start_sample));
       if (abort_write_cycle != sample_cycle(start_sample) + delta)

@@ -670,6 +670,8 @@ module tb_cfar;
                                 1'b0, open_words);
     lh_cfar_model::header_words(f.dets, f.m, f.cfg, f.seq, flags, int'(f.range_start), int'(f.ctx),
                                 1'b1, final_words);
+    {open_words[13], open_words[12]} = f.stamp;
+    {final_words[13], final_words[12]} = f.stamp;
     for (int word = 0; word < 16; word++) begin
       logic [31:0] sent_open;
       logic [31:0] sent_final;
@@ -885,6 +887,7 @@ module tb_cfar;
     f.frame_exp = EXP_W'($urandom_range(30, 0) - 10);
     f.headers_only = ($urandom_range(99, 0) < headers_only_pct);
     f.seq = $urandom;
+    f.stamp = {$urandom, $urandom};
     f.range_start = BIN_W'($urandom_range(RANGE_START_MAX, 0));
     f.ctx_flags = 32'h1 | ($urandom_range(3, 0) == 0 ? 32'h4 : 32'h0) |
         (f.headers_only && $urandom_range(1, 0) == 1 ? 32'h2 : 32'h0);
@@ -964,6 +967,7 @@ module tb_cfar;
     ctx_cfg[f.ctx].range_start = f.range_start;
     ctx_cfg[f.ctx].cfar = f.cfg;
     ctx_cfg[f.ctx].seq = f.seq;
+    ctx_cfg[f.ctx].stamp = f.stamp;
     ctx_flags[f.ctx] = lh_frame_flags_t'(f.ctx_flags);
     sent.push_back(f);
     pending.push_back(f);

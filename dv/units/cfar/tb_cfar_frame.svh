@@ -9,6 +9,7 @@ class cfar_frame;
   bit headers_only;
   lh_cfar_cfg_t cfg;
   logic [SEQ_W-1:0] seq;
+  logic [STAMP_W-1:0] stamp;
   logic [BIN_W-1:0] range_start;
   logic [31:0] ctx_flags;
   logic [ADDR_W-1:0] region;
