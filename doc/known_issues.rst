@@ -7,45 +7,48 @@ weakness found by review, with its reason.
 Not yet run or not met
 ----------------------
 
-* ``make pnr`` lays out the block unit by unit, and only the units within
-  40,000 cells after synthesis. ``lh_axi_mst``, ``lh_mapx`` and ``lh_ctrl``
-  pass every check (doc/layout.rst). ``lh_ingest`` (24,115 cells) is within
-  the limit but its layout was stopped unfinished. The other
-  five units are larger (``lh_ctdma`` 56,428 cells, ``lh_refdiv`` 89,052,
-  ``lh_cfar`` 112,111, ``lh_doppler`` 144,051, ``lh_xform`` 194,684, of which
-  ``lh_fft_core`` alone is 193,004) and have no size parameters of their own,
-  so they are not laid out. At about 30,000 cells an hour and 18 GB for
-  60,000 cells, the shared engine alone is beyond the 24 GB machines. The
-  clock gates, which sit in three of those units, are therefore not checked
-  in layout.
+* ``make pnr`` lays out the block unit by unit, within 40,000 cells after
+  synthesis. ``lh_axi_mst``, ``lh_mapx`` and ``lh_ctrl`` pass every check
+  (doc/layout.rst), ``lh_mapx`` on its RTL before the channel map. The five
+  larger units (``lh_ctdma`` 56,428 cells, ``lh_refdiv`` 89,052, ``lh_cfar``
+  112,111, ``lh_doppler`` 144,051, ``lh_xform`` 194,684) are now laid out one
+  module further down, with ``LH_UNIT=<module>:<parameters>``. Sized so far
+  with ``PNR_STOP=synth``: the rotator ``lh_fft_rotator`` of a 256-point
+  span 34,857 cells, the delay-feedback stage ``lh_fft_sdf_stage`` of delay
+  128 6,527, the divider lane ``lh_refdiv_lane`` 19,098. The layouts of
+  ``lh_ingest`` and of that delay-feedback stage were started and had not
+  finished, and the other modules have not been sized or laid out. The clock
+  gates are therefore not yet checked in layout.
 * The final report of the flow gives the worst hold path over both corners
   together, so the hold figure is an exact fast-corner figure only where that
   path is at the fast corner.
 * ``make gate-test`` has not completed a run of ``top_scene_m128`` on a
   netlist (see synthesis.rst, Gate-level simulation).
-* CI has not completed a full run since the top-level testbench stopped
-  inlining its tasks, so it is not known whether it meets its aim of half an
-  hour and its budget of 180 CPU-minutes, which lets it finish on two cores
-  within the two-hour limit. The last complete run took 82 minutes on 8
-  cores. Since then one build of ``tb_isac`` went from 48 to 19 CPU-minutes
-  and ``top_abort_start`` from 774 to 77 CPU-seconds on the shared machine
-  (see the README).
-* ``make coverage`` decides CI, but the whole report has not been run since
-  the cover point ``c_abort_frame_start`` was mended. In the last complete
-  run every line and branch figure met the target and 30 of 31 cover points
-  were hit. The mended point is hit twice by ``top_abort_start``.
-* ``top_axi_error_rows`` (map row writes answered with SLVERR and DECERR, then
-  a clean frame) failed its first run because its DECERR range did not hold
-  the start of a burst. The corrected test has not run. ``top_skip_after_drops``
-  in its DR20 form (writes refused at the end of frame 2, so that its last
-  symbols are dropped with their references stored before the skipped frame)
-  has not yet completed a run.
-
+* CI time: see the README for the wall and CPU time of the last complete
+  ``.ci/run``.
+* ``make coverage`` now counts the estimator's RTL in the figures of
+  ``rtl/``, but the estimator has no cover points of its own and no figure
+  of its own against the target yet.
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
   burst. An APB access in that cycle is tested (``aoa_reset``).
 * The chain test of four Lhotse-ISAC blocks feeding the estimator is not yet
   written.
+* The estimator has no proofs, mutation rows, synthesis, layout or
+  gate-level run yet. Its beamformer alone is about 92,000 cells in a
+  synthesis run made by hand to the floorplan (doc/aoa_datapath.rst), so it
+  will need a layout one module further down.
+* The channel map's reorder buffers are eight flop arrays of 4,096 bits
+  (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
+  a macro. No synthesis or layout has been run on the map export with them.
+* The specification does not say what a channel map cell holds when its
+  exponent would exceed 127, which needs a frame exponent above about 108.
+  The RTL only asserts that it does not happen.
+* ``top_abort_start_window`` failed its first run on a testbench race: the
+  test read the port monitor's ABORT cycle in the same edge that recorded it,
+  so the T + 1 and T + 2 cases reported a stale cycle. The frames themselves
+  matched the rule of the specification and the model. The test now reads
+  the monitor an edge later.
 
 Open points
 -----------
@@ -89,10 +92,7 @@ Open points
   pending" at the top level, so its name says less than it carries.
 * The top-level testbench and the gap tests each keep a watch of the marker
   beat on the receive ports, written twice.
-* After ``ENABLE`` is cleared during the last frame, the divider counted as
-  idle for about six cycles after the frame end while the last symbol was
-  still in the framer's event pipeline, and discarded a reference packet that
-  arrived then. The framer's busy flag now covers those cycles, and the
-  ingest unit tests check it on every framed symbol. The top-level test
-  ``top_enable_last_ref``, which delivers the last reference in that window,
-  has not yet completed a run, neither on the old nor on the new RTL.
+* ``top_enable_last_ref`` (``ENABLE`` cleared during a frame, the last
+  reference delivered in the cycles after the frame end) passes on the fixed
+  RTL with the map checked against the model. It has not been run on the RTL
+  before the fix, so it is not shown to fail there.

@@ -107,8 +107,21 @@ Unit            Cells       Layout
 
 ``lh_xform`` is the scheduler ``lh_xform_sched``, the clock gate and the
 transform core ``lh_fft_core``. The core alone has 193,004 cells after
-synthesis, so one level down the largest module is still far over the limit,
-and ``lh_xform`` is not laid out at all.
+synthesis, so the units over the limit are laid out one module further down.
+``LH_UNIT`` takes any module of the design, with parameter overrides after a
+colon, so one instance of each distinct module and parameter set can be laid
+out on its own (``make pnr LH_UNIT=lh_fft_rotator:SPAN=256,SPATIAL=0``). With
+``PNR_STOP=synth`` the run stops after synthesis and prints the cell count.
+
+=========================================  ==========  ======================
+Module and parameters                      Cells       Layout
+=========================================  ==========  ======================
+``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      not yet laid out
+``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       started, not finished
+``lh_refdiv_lane``                         19,098      not yet laid out
+=========================================  ==========  ======================
+
+The other modules of the five large units have not been sized yet.
 
 Results
 -------

@@ -400,18 +400,18 @@ table of the default build above (638,361 cells, 66,114 flops, 395 RAM
 macros, 3 clock gates). Times are wall clock on a machine shared with the
 CI suite and a layout.
 
-=====================  ==========================  ==========  ===========  ========
-Target                 Step                        Time        Peak memory  Result
-=====================  ==========================  ==========  ===========  ========
-``make gate-models``   both traces, 400 cycles     under 1 min 0.3 GB       pass
-``make gate-reset``    Icarus compile              2 min 7 s   6.3 GB
-``make gate-reset``    reset, 36 checked cycles    1 min 44 s  2.3 GB       pass
+=====================  ==========================  ============  ===========  ========
+Target                 Step                        Time          Peak memory  Result
+=====================  ==========================  ============  ===========  ========
+``make gate-models``   both traces, 400 cycles     under 1 min   0.3 GB       pass
+``make gate-reset``    Icarus compile              2 min 7 s     6.3 GB
+``make gate-reset``    reset, 36 checked cycles    1 min 44 s    2.3 GB       pass
                        and 10 register reads
-``make gate-test``     Yosys flatten               about 5 min 6.5 GB
-``make gate-test``     Verilator and C++ compile   stopped     8.5 GB
+``make gate-test``     Yosys flatten               about 5 min   6.5 GB
+``make gate-test``     Verilator and C++ compile   stopped       8.5 GB
                                                    after 80 min
 ``make gate-test``     ``top_scene_m128``          not run
-=====================  ==========================  ==========  ===========  ========
+=====================  ==========================  ============  ===========  ========
 
 The reset test also passes with a reset of four cycles
 (``GATE_RESET_CYCLES=4``, on the earlier netlist of the same build). The

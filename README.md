@@ -47,12 +47,66 @@ Every feature below is built and runs in the top-level tests of `make test`.
 | CFAR detector (cell average or ordered statistic, 3 x 3 peak grouping, exact integer sums) and a capped detection list by DMA (`CFAR_EN`) | `top_cfar_ca_m128`, `top_cfar_os_m512`, `top_cfar_cap` and others |
 | AXI error responses on every client, each followed by a clean frame | `top_axi_error`, `top_axi_error_tiles`, `top_axi_error_exports` |
 | Builds without the detector (`CFAR_EN = 0`) or without the map export (`MAP_EXPORT_EN = 0`) | `top_cfar0_scene`, `top_nomap_scene` |
+| Channel map export (`FRAME_CFG.CHAN_EN`): every channel's Doppler spectrum as complex block floating point cells, with its own two-write header | `top_scene_m128`, `top_scene_m512`, `top_latency_m512` |
+| 64-bit time base input, stamped into every map, channel map and list header | every scene test |
+
+The angle-of-arrival estimator (`lh_aoa`, below) is a block of its own in
+this repository.
 
 The specification is `doc/interface.rst`. The unit-level design is in
 `doc/microarchitecture.rst`, the review of the plan in `doc/design_review.rst`,
 synthesis and gate-level runs in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, and open items in `doc/known_issues.rst`. Software uses
 `sw/lh_isac_regs.h`.
+
+## Angle-of-arrival estimator
+
+`lh_aoa` estimates the direction of every detection of a 4 x 4 array that is
+served by four Lhotse-ISAC blocks. For each entry of a cell list it reads the
+16 complex cells of that range-Doppler cell from the four channel maps,
+aligns and calibrates them, forms a 16 x 16 beamscan over the direction
+cosines u and v, and refines the peak by a parabolic fit along each axis. It
+has its own APB registers, AXI4 master, interrupt and clock gate, uses only
+the shared RAM, FIFO and clock-gate wrappers of Lhotse-ISAC, and builds from
+`rtl/lh_aoa.f` alone. The specification is `doc/aoa_interface.rst`, the units
+are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
+`doc/aoa_datapath.rst`, and software uses `sw/lh_aoa_regs.h`.
+
+```
+ APB --> control (registers, two-entry job queue, element map,
+         calibration table, interrupts, counters, clock gate)
+            |
+ AXI4 R <-- fetch (list and channel map headers, entries, 16 element
+            |      reads per cell, up to 32 outstanding, second header read)
+            v
+         snapshot (two slots, exponent alignment, calibration multiply)
+            v
+         beamformer (azimuth 64 and elevation 256 beams, one per clock)
+            v
+         peak (power, maximum, neighbours, parabolic fit, u and v, binary32)
+            v
+ AXI4 W <-- result writer (opening header, entries, final header)
+```
+
+| Feature | Tests |
+| --- | --- |
+| Jobs from a two-entry queue, element map and calibration table taken at job start, PSLVERR refusals, counters, interrupts | `aoa_regs_queue`, `aoa_ctrl_*` |
+| Header checks (magic, flags, time stamp, M, RANGE_START) giving MISMATCH with headers only | `aoa_mismatch`, `aoa_fetch_header_checks` |
+| Second header read after the last element, STALE on a rewritten map | `aoa_stale`, `aoa_fetch_stale` |
+| Error responses on header, entry, element, result and header writes, each followed by a clean job; out-of-range entries | `aoa_errors`, `aoa_fetch_entry_checks`, `aoa_wr_errors` |
+| Beamscan, maximum with the lowest-index tie rule, fit, visibility flag, bit for bit against the model | `aoa_scene`, `aoa_model`, `aoa_dsp_*` |
+| ABORT in each phase, reset in mid-job | `aoa_abort`, `aoa_reset` |
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| 1024-entry list with random memory latency (20 to 180 clocks) and backpressure | within 300,000 clocks of the job start | 262,999 clocks | `make run-aoa_list1024` |
+| Results against the transaction-level model | every word equal | equal on every entry and header word of the suite | `make test` |
+| Model against a double-precision NumPy beamscan | within the bounds of `dv/scripts/check_aoa.py` | pass on 582 and 422 cells | `make run-aoa_model`, `make run-aoa_scene` |
+
+The closure of the estimator (its coverage figure and cover points, proofs,
+mutation rows, synthesis, layout and gate-level runs) and the chain test of
+four Lhotse-ISAC blocks feeding it have not been run yet (see the known
+issues).
 
 ## Running
 
