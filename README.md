@@ -45,7 +45,7 @@ Every feature below is built and runs in the top-level tests of `make test`.
 | Map export with a header written invalid first and valid last | every scene test, `top_axi_error_exports` |
 | APB registers with commit at the frame boundary, three frame contexts, interrupts, counters, clock gates | `top_reset`, `top_abort*`, `top_frame_skip`, `top_reenable_pending` |
 | CFAR detector (cell average or ordered statistic, 3 x 3 peak grouping, exact integer sums) and a capped detection list by DMA (`CFAR_EN`) | `top_cfar_ca_m128`, `top_cfar_os_m512`, `top_cfar_cap` and others |
-| AXI error responses on every client, each followed by a clean frame | `top_axi_error`, `top_axi_error_tiles`, `top_axi_error_exports` |
+| AXI error responses on every client, each followed by a clean frame | `top_axi_error`, `top_axi_error_tiles`, `top_axi_error_exports`, `top_axi_error_rows` |
 | Builds without the detector (`CFAR_EN = 0`) or without the map export (`MAP_EXPORT_EN = 0`) | `top_cfar0_scene`, `top_nomap_scene` |
 | Channel map export (`FRAME_CFG.CHAN_EN`): every channel's Doppler spectrum as complex block floating point cells, with its own two-write header | `top_scene_m128`, `top_scene_m512`, `top_latency_m512` |
 | 64-bit time base input, stamped into every map, channel map and list header | every scene test |
