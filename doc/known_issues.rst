@@ -44,11 +44,6 @@ Not yet run or not met
 * The specification does not say what a channel map cell holds when its
   exponent would exceed 127, which needs a frame exponent above about 108.
   The RTL only asserts that it does not happen.
-* ``top_abort_start_window`` failed its first run on a testbench race: the
-  test read the port monitor's ABORT cycle in the same edge that recorded it,
-  so the T + 1 and T + 2 cases reported a stale cycle. The frames themselves
-  matched the rule of the specification and the model. The test now reads
-  the monitor an edge later.
 
 Open points
 -----------
@@ -78,13 +73,6 @@ Open points
   with room, a read request in the first, an offered beat of the oldest burst
   at once, and whatever a slice holds is on the bus. No end-to-end time bound
   is stated, because that needs a bound on the slave's latency.
-* Which frame an ``ABORT`` around a frame start stops is now judged at the
-  port (interface.rst, Abort, errors and reset), and the framer holds back an
-  abort that comes after the beat holding the frame's first sample until the
-  frame has started. The ingest unit tests pass on this rule, but the new
-  top-level test ``top_abort_start_window`` (an ``ABORT`` in each cycle from
-  two before to two after that beat) has not yet completed a run, because the
-  top-level testbench could not be built and run in the time available.
 * The proof of the frequency buffer's ownership assumes that the scheduler
   starts a symbol only after all four channels are released. The buffer does
   not check this itself.
