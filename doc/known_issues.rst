@@ -15,9 +15,13 @@ Not yet run or not met
   module further down, with ``LH_UNIT=<module>:<parameters>``. Sized so far
   with ``PNR_STOP=synth``: the rotator ``lh_fft_rotator`` of a 256-point
   span 34,857 cells, the delay-feedback stage ``lh_fft_sdf_stage`` of delay
-  128 6,527, the divider lane ``lh_refdiv_lane`` 19,098. The layouts of
-  ``lh_ingest`` and of that delay-feedback stage were started and had not
-  finished, and the other modules have not been sized or laid out. The clock
+  128 6,527, the divider lane ``lh_refdiv_lane`` 19,098. The second layout
+  of ``lh_ingest`` (24,115 cells) was stopped in detailed route, in the
+  first iteration at 80% with 3,052 violations left, after 95 minutes of
+  detailed route at up to 12.6 GB on a machine shared with the test suite,
+  so ``lh_ingest`` has no layout figure after two attempts. The layout of
+  that delay-feedback stage was started and had not finished, and the other
+  modules have not been sized or laid out. The clock
   gates are therefore not yet checked in layout.
 * The final report of the flow gives the worst hold path over both corners
   together, so the hold figure is an exact fast-corner figure only where that

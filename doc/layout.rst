@@ -166,4 +166,6 @@ minutes and cleared 1,515 violations in four iterations.
 
 ``lh_ctrl`` was laid out from the RTL with the deferred ``ENABLE`` of
 control (DR25). The layout of ``lh_ingest`` was started after it and stopped
-unfinished.
+unfinished. A second run on the RTL with the channel map and time stamp was
+stopped in detailed route, in the first iteration at 80% with 3,052
+violations left, after 95 minutes of detailed route at up to 12.6 GB.
