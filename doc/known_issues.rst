@@ -20,7 +20,8 @@ Not yet run or not met
   first iteration at 80% with 3,052 violations left, after 95 minutes of
   detailed route at up to 12.6 GB on a machine shared with the test suite,
   so ``lh_ingest`` has no layout figure after two attempts. The layout of
-  that delay-feedback stage was started and had not finished, and the other
+  that delay-feedback stage routes clean and meets setup (+1,709.8 ps) but
+  misses hold by 1.57 ps at BC on 17 endpoints (first attempt). The other
   modules have not been sized or laid out. The clock
   gates are therefore not yet checked in layout.
 * The final report of the flow gives the worst hold path over both corners

@@ -117,11 +117,19 @@ out on its own (``make pnr LH_UNIT=lh_fft_rotator:SPAN=256,SPATIAL=0``). With
 Module and parameters                      Cells       Layout
 =========================================  ==========  ======================
 ``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      not yet laid out
-``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       started, not finished
+``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, hold missed
 ``lh_refdiv_lane``                         19,098      not yet laid out
 =========================================  ==========  ======================
 
 The other modules of the five large units have not been sized yet.
+
+The delay-feedback stage of delay 128 (the first stage of the 256-point
+pair, with its delay line in 14 RAM macros) was laid out with
+``make pnr LH_UNIT=lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``. Every net was
+routed with no router DRC violation, and setup slack is +1,709.8 ps at WC,
+but hold misses by 1.57 ps at BC on 17 endpoints, so the check fails. It had
+7,286 standard cells after layout (910.9 um²), 864.0 um² of macros, 41.5%
+utilization, and took 76.8 minutes at up to 4.03 GB.
 
 Results
 -------
