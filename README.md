@@ -194,29 +194,25 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests | every test passes | 157 of 157 | `make test` |
-| Line and branch coverage of `rtl/`, less listed exclusions | at least 90% each | lines 4,070 of 4,070 (100.0%), branches 2,396 of 2,401 (99.8%) | `make coverage` (in CI as `make coverage-report` after `make test`) |
-| Cover points of the test plan | every point hit | 30 of 31 in the last complete CI run, where `c_abort_frame_start` could not be hit; its mended definition is hit twice by `top_abort_start` alone, and the whole report has not been run since (see the known issues) | `make coverage` |
+| Unit and top-level tests, both blocks | every test passes | 206 of 206 | `make test` |
+| Line and branch coverage of `rtl/`, less listed exclusions | at least 90% each | lines 6,382 of 6,390 (99.9%), branches 3,998 of 4,011 (99.7%), of which the estimator 2,129 of 2,137 and 1,517 of 1,526 | `make coverage` (in CI as `make coverage-report` after `make test`) |
+| Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
 | Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
 | Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
-| Layout, `lh_axi_mst`, `lh_mapx` and `lh_ctrl` | every net routed, no DRC violation, no negative setup or hold slack at either corner | all three pass: setup +1,630 / +1,801 / +1,229 ps, hold +5.3 / +0.4 / +34.3 ps, 0 DRC; `lh_ingest` not finished, larger units not laid out | `make pnr LH_UNIT=lh_axi_mst`, `LH_UNIT=lh_mapx`, `LH_UNIT=lh_ctrl` |
+| Layout, `lh_axi_mst`, `lh_mapx` and `lh_ctrl` | every net routed, no DRC violation, no negative setup or hold slack at either corner | all three pass: setup +1,630 / +1,801 / +1,229 ps, hold +5.3 / +0.4 / +34.3 ps, 0 DRC (`lh_mapx` before the channel map) | `make pnr LH_UNIT=lh_axi_mst`, `LH_UNIT=lh_mapx`, `LH_UNIT=lh_ctrl` |
+| Layout, `lh_fft_sdf_stage` of delay 128 (inside the shared engine) | as above | routed, 0 DRC, setup +1,709.8 ps, hold -1.57 ps at BC on 17 endpoints: missed; `lh_ingest` stopped in detailed route twice, other modules not laid out | `make pnr LH_UNIT=lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` |
 | Netlist from X through reset | every control output known | pass, 36 output checks and 10 register reads | `make gate-reset` |
 | One top-level test on the netlist | `top_scene_m128` passes | not completed (see the known issues) | `make gate-test` |
 
-The last complete `.ci/run` on a fresh clone with an empty HOME (8 cores,
-shared with a layout and a gate-level build) took 82 minutes, over the
-half-hour aim, and its CPU time was not recorded. Verilator now compiles
-each task of the top-level testbench as a function of its own instead of
-inlining it at every call, which made the test selection one coroutine of
-about 156,000 lines of C++. On the same 8 cores, shared by about 30 running
-processes, one build of `tb_isac` took 48 CPU-minutes before that change and
-19 after it, and the runs are eight to ten times faster. `top_reset` took
-328 CPU-seconds before and 39 after, and `top_abort_start` 774 before and 77
-after, each with the same log line for line, the same count on every cover
-point and the same lines and branches hit. The longer `top_scene_m512` (two
-frames of 512 symbols) now takes 212 CPU-seconds and gives the figures of
-the table above. A full CI run
-has not been made since, so its wall and CPU time are not known (see the
-known issues). The synthesis and gate-level figures are from the RTL before
-the deferred `ENABLE` of control (DR25).
+The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
+cache took 27.4 minutes on 8 cores, shared with one layout run at the lowest
+priority, and 173.1 CPU-minutes (user 167.5, system 5.6), within the budget
+of 180 that lets it finish on 2 cores inside the two-hour limit. Of that,
+`make test` took 151.8 CPU-minutes (builds 88.5, runs 61.1), `make mutants`
+20.7, and lint, elaboration, proofs and the coverage report about one
+together. The top-level testbench compiles each task as a function of its
+own instead of inlining it at every call, which took one build of `tb_isac`
+from 48 to about 13 CPU-minutes and made its runs eight to ten times faster.
+The synthesis and gate-level figures are from the RTL before the deferred
+`ENABLE` of control (DR25), the channel map and the time stamp.
