@@ -29,8 +29,6 @@ Not yet run or not met
   path is at the fast corner.
 * ``make gate-test`` has not completed a run of ``top_scene_m128`` on a
   netlist (see synthesis.rst, Gate-level simulation).
-* CI time: see the README for the wall and CPU time of the last complete
-  ``.ci/run``.
 * ``make coverage`` now counts the estimator's RTL in the figures of
   ``rtl/``, but the estimator has no cover points of its own and no figure
   of its own against the target yet.
@@ -52,6 +50,16 @@ Not yet run or not met
 
 Open points
 -----------
+
+* The top-level testbench compiles its tasks as functions of their own and
+  turns off Verilator's ``IMPURE`` warning, which says that such a function
+  may see module variables scheduled differently from another simulator.
+  ``top_reset`` and ``top_abort_start`` gave the same log line for line and
+  the same coverage before and after the change, and the whole suite passes.
+* The new top-level checks of the channel map, the time stamps, the map row
+  errors and the DR20 case pass, but only the NumPy check of the channel
+  spectra has been shown to fail on a wrong expectation. The others have not
+  been run once against a deliberate fault.
 
 * Receive channels stay aligned across a reset of the block only if the front
   end restarts its streams aligned, which the specification requires. With
