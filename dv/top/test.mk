@@ -56,6 +56,13 @@ top_zero_scale_blank_ARGS := +test=top_zero_scale_blank
 top_zero_scale_blank_SEED := 7
 top_zero_scale_blank_TIMEOUT := 1200
 
+# The same with the channel map on, so that zero cells (E = -128) are written
+TESTS += top_zero_scale_blank_chan
+top_zero_scale_blank_chan_TOP := tb_isac
+top_zero_scale_blank_chan_ARGS := +test=top_zero_scale_blank +name=top_zero_scale_blank_chan +chan_en
+top_zero_scale_blank_chan_SEED := 7
+top_zero_scale_blank_chan_TIMEOUT := 1200
+
 # ABORT while the framer is idle, before a marker and with symbols waiting, then a clean frame
 TESTS += top_abort_idle
 top_abort_idle_TOP := tb_isac
@@ -172,7 +179,7 @@ top_cfar0_scene_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_c
 
 # Every test on a build with the detector dumps the detector input of each
 # checked frame, and NumPy recomputes the detections
-GAP_TESTS := top_late_ref_max top_frame_skip top_zero_scale_blank top_abort_idle top_abort_start top_abort_bank top_abort_tokens \
+GAP_TESTS := top_late_ref_max top_frame_skip top_zero_scale_blank top_zero_scale_blank_chan top_abort_idle top_abort_start top_abort_bank top_abort_tokens \
   top_reenable_pending top_abort_start_window top_enable_last_ref $(SEED2_TESTS)
 $(foreach t,$(TOP_TESTS) top_fast_mem top_slow_mem $(GAP_TESTS) $(CFAR_TESTS) top_nomap_scene,$(eval $(t)_POST := \
   $(if $($(t)_POST),$($(t)_POST) && )$(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
