@@ -199,15 +199,16 @@ coverage-report:
 	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) \
 	  --tests $(addprefix $(BUILD)/results/,$(addsuffix .dat,$(TESTS))) | tee $(COV_DIR)/report.txt
 
-# Synthesis of the default build on ASAP7 with the OpenROAD flow scripts,
-# from a copy of rtl/ and syn/ in $(BUILD)/synth, then setup timing of the
-# netlist at the slow corner. The target fails if the flow cannot run or if
-# any setup slack is negative.
-SYNTH_DIR := $(BUILD)/synth
-SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/lh_isac/base
+# Synthesis on ASAP7 with the OpenROAD flow scripts, from a copy of rtl/ and
+# syn/ in $(BUILD)/synth, then setup timing of the netlist at the slow corner.
+# SYNTH_TOP=lh_aoa synthesizes the estimator in $(BUILD)/synth-lh_aoa. The
+# target fails if the flow cannot run or if any setup slack is negative.
+SYNTH_TOP ?= lh_isac
+SYNTH_DIR := $(BUILD)/synth$(if $(filter-out lh_isac,$(SYNTH_TOP)),-$(SYNTH_TOP))
+SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/base
 SYNTH_CORES ?= 2
 SYNTH_FLOW = $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath $(SYNTH_DIR))/syn/config.mk NUM_CORES=$(SYNTH_CORES)
+  DESIGN_CONFIG=$(abspath $(SYNTH_DIR))/syn/config.mk NUM_CORES=$(SYNTH_CORES) LH_UNIT=$(SYNTH_TOP)
 SYNTH_MACROS := $(shell sed -n 's/^LH_RAM_MACROS *+*= *//p' syn/config.mk 2>/dev/null)
 SYNTH_PLATFORM_FILES := $(foreach macro,$(SYNTH_MACROS),lef/$(macro).lef lib/NLDM/$(macro).lib) \
   yoSys/cells_clkgate_R.v

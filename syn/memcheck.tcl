@@ -8,8 +8,10 @@ foreach lib $::env(LIB_FILES) {
 }
 
 set top_params {}
-dict for {key value} $::env(VERILOG_TOP_PARAMS) {
-  lappend top_params -G "$key=$value"
+if {[info exists ::env(VERILOG_TOP_PARAMS)]} {
+  dict for {key value} $::env(VERILOG_TOP_PARAMS) {
+    lappend top_params -G "$key=$value"
+  }
 }
 read_slang {*}$::env(VERILOG_DEFINES) --compat=vcs --ignore-assertions \
   --top $::env(DESIGN_NAME) {*}$top_params {*}$::env(VERILOG_FILES) $::env(CLKGATE_MAP_FILE)
