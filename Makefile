@@ -196,7 +196,7 @@ coverage-report:
 	    >> $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; echo "coverage: verilator_coverage failed"; exit 1; }
 	@set -o pipefail; $(PYTHON) dv/scripts/coverage_report.py --info $(COV_DIR)/merged.info \
 	  --data $(COV_DIR)/merged.dat --annotated $(COV_DIR)/annotated --exclusions dv/coverage_exclusions.txt \
-	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) \
+	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) --known-fails dv/known_fails.txt \
 	  --tests $(addprefix $(BUILD)/results/,$(addsuffix .dat,$(TESTS))) | tee $(COV_DIR)/report.txt
 
 # Synthesis on ASAP7 with the OpenROAD flow scripts, from a copy of rtl/ and

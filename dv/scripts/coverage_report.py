@@ -218,9 +218,24 @@ def main():
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--units", nargs="*", default=[], help="file lists that give each file's unit")
     parser.add_argument("--tests", nargs="*", default=[], help="per-test data files that must exist")
+    parser.add_argument("--known-fails", help="listed failing tests, whose runs stop before writing data")
     args = parser.parse_args()
 
-    missing = [path for path in [args.info, args.data, args.exclusions] + args.tests if not os.path.isfile(path)]
+    # A failing test stops before its data is written. One that is listed as
+    # a known failure is named here and left out, any other is an error.
+    listed = set()
+    if args.known_fails and os.path.isfile(args.known_fails):
+        with open(args.known_fails) as handle:
+            listed = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    tests = []
+    for path in args.tests:
+        name = os.path.splitext(os.path.basename(path))[0]
+        if name in listed and not os.path.isfile(path):
+            print(f"not counted: {name} (listed failure, no coverage data)")
+        else:
+            tests.append(path)
+
+    missing = [path for path in [args.info, args.data, args.exclusions] + tests if not os.path.isfile(path)]
     if not os.path.isdir(args.annotated):
         missing.append(args.annotated)
     for path in missing:
