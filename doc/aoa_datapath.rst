@@ -54,6 +54,25 @@ it, so the stage issues one beam every clock of a long list and an entry
 takes exactly 256 clocks. The entry tag travels down the pipeline with every
 beam.
 
+Both stages are built from one module, ``lh_aoa_dot``, which forms one output
+a clock from four complex operands and a grid bin ``k`` (``p`` in azimuth,
+``q`` in elevation). It looks up ``T[(n (k + 8)) mod 16]`` for each term
+``n``, registers operands and twiddles, takes the 16 real products in the
+next stage and the exact sums in the one after, and rounds the sums behind
+that register. A tag of ``TAG_W`` bits travels with each output. All three
+stages hold while ``i_advance`` is low, and an operand is taken only when
+``i_valid`` and ``i_advance`` are both high. The azimuth stage advances every
+clock and writes the rounded output into the buffer, and the elevation stage
+advances with the beam handshake and registers the rounded output into
+``o_beam``, which is its fourth stage.
+
+=========  ========  =========  ======================================
+Instance   ``IN_W``  ``OUT_W``  ``TAG_W``
+=========  ========  =========  ======================================
+azimuth    18        20         7 (buffer half, output index)
+elevation  20        22         68 (beam index, ``lh_aoa_beam_tag_t``)
+=========  ========  =========  ======================================
+
 Peak unit
 ---------
 

@@ -6,6 +6,7 @@ rtl/lh_aoa_ctrl.sv
 rtl/lh_aoa_fetch.sv
 rtl/lh_aoa_twiddle_rom.sv
 rtl/lh_aoa_recip_rom.sv
+rtl/lh_aoa_dot.sv
 rtl/lh_aoa_snap.sv
 rtl/lh_aoa_beam.sv
 rtl/lh_aoa_peak.sv
