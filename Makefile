@@ -20,11 +20,14 @@ BUILD_nomap := -GCFAR_EN=1 -GMAP_EXPORT_EN=0
 SLANG_nomap := -G CFAR_EN=1 -G MAP_EXPORT_EN=0
 
 # Compiler cache for the C++ that Verilator emits. The three builds of the
-# top-level testbench and the mutation copies share most of it.
+# top-level testbench and the mutation copies share most of it. Every model
+# file includes a precompiled header built in the same run, which ccache
+# caches only with these sloppiness options.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
