@@ -3,7 +3,8 @@
 
 Usage: draw_mutants.py COUNT SEED PREFIX=TEST [PREFIX=TEST ...]
 
-Each RTL file belongs to the first prefix it matches.
+Each RTL file belongs to the first prefix it matches. Ids continue from the
+highest in the table or in dv/mutants_retired.txt, the rows that left it.
 
 Half of the rows come from control lines and half from datapath lines. The
 lines are drawn with shuf from every line of the named units where one of the
@@ -38,6 +39,7 @@ SKIP = re.compile(
     r"logic|typedef|import|module|function|task|else\s*\$|\$)|\$error|\$fatal|"
     r"\$display|disable iff|\|->|\|=>")
 TABLE = pathlib.Path("dv/mutants.tsv")
+RETIRED = pathlib.Path("dv/mutants_retired.txt")
 
 
 def candidates(unit, test, claimed):
@@ -101,8 +103,10 @@ def main():
     drawn = shuf(control, count // 2, seed) + shuf(data, count - count // 2, seed)
     if not TABLE.exists():
         TABLE.write_text("id\tkind\tfile\tline\told\tnew\ttest\n")
-    # Rows whose line is gone leave the table, so ids continue from the highest
+    # Ids of rows that left the table are never used again
     ids = [int(line.split("\t")[0][1:]) for line in TABLE.read_text().splitlines()[1:]]
+    if RETIRED.exists():
+        ids += [int(line.split()[0][1:]) for line in RETIRED.read_text().splitlines() if line.strip()]
     next_id = max(ids, default=0) + 1
     with TABLE.open("a") as table:
         for row in drawn:
