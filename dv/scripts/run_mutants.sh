@@ -23,10 +23,10 @@ run_one() {
     # eqy drives its partitions through make, so the outer make's flags and
     # jobserver are kept away from it. Its verdict is a file named after the
     # status (eqy/PASS), and only PASS exits 0.
-    local eqy_rc=0
-    (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-      timeout "${EQY_TIMEOUT:-600}" eqy -f -d eqy "dv/mutants/$id.eqy") > "$dir/eqy.out" 2>&1 ||
-      eqy_rc=$?
+    local eqy_rc=0 TIMEFORMAT="%R %U %S"
+    { time (cd "$dir" && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+      timeout "${EQY_TIMEOUT:-600}" eqy -f -d eqy "dv/mutants/$id.eqy" > eqy.out 2>&1); } \
+      2> "$dir/eqy.time" || eqy_rc=$?
     if [ "$eqy_rc" = 0 ] && [ -f "$dir/eqy/PASS" ] &&
       grep -q "Successfully proved designs equivalent" "$dir/eqy.out"; then
       echo "$id equivalent"
@@ -82,7 +82,9 @@ for id_dir in "$work"/M*; do
   awk -v id="$(basename "$id_dir")" 'FNR == 1 && NR == 1 {build = $2 + $3} FNR == 1 && NR == 2 {run = $2 + $3}
     END {printf "%s %.1f %.1f\n", id, build, run}' "$id_dir/build.time" "$id_dir/run.time"
 done | sort -k2,2 -g -r > "$work/times.txt"
-awk '{build += $2; run += $3} END {printf "mutants CPU time: builds %.1f min, runs %.1f min\n", build / 60, run / 60}' \
+proofs=$(cat "$work"/M*/eqy.time 2>/dev/null | awk 'NF == 3 {cpu += $2 + $3} END {printf "%.1f", cpu / 60}')
+awk -v proofs="$proofs" '{build += $2; run += $3}
+  END {printf "mutants CPU time: builds %.1f min, runs %.1f min, proofs %s min\n", build / 60, run / 60, proofs}' \
   "$work/times.txt"
 echo "mutants: $killed killed, $equivalent proved equivalent, $(echo $survived | wc -w) survived ($unwaived not waived), $unproved unproved, $timeouts timed out, $other gone or not building"
 [ "$unwaived" = 0 ] && [ "$timeouts" = 0 ] && [ "$unproved" = 0 ]
