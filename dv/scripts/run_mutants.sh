@@ -11,7 +11,7 @@ run_one() {
   local id=$1 file=$2 old=$3 new=$4 test=$5
   local dir=$work/$id
   mkdir -p "$dir"
-  cp -r rtl dv Makefile "$dir"/
+  cp -r rtl dv sw Makefile "$dir"/
   if ! python3 dv/scripts/apply_mutant.py "$dir/$file" "$old" "$new"
   then
     echo "$id gone"; return
