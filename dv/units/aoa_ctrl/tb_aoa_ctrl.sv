@@ -193,6 +193,10 @@ module tb_aoa_ctrl;
     tick(3);
     check(!pready, "PREADY high in reset");
     rst_n = 1'b1;
+
+    // Both IRQ registers read 0 after reset, so nothing may be signalled
+    #1;
+    check(irq === 1'b0, "interrupt high in the first cycle after reset");
   endtask
 
   // The datapath's done pulse
