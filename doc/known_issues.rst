@@ -37,10 +37,15 @@ Not yet run or not met
   burst. An APB access in that cycle is tested (``aoa_reset``).
 * The chain test of four Lhotse-ISAC blocks feeding the estimator is not yet
   written.
-* The estimator has no proofs, mutation rows, synthesis, layout or
-  gate-level run yet. Its beamformer alone is about 92,000 cells in a
-  synthesis run made by hand to the floorplan (doc/aoa_datapath.rst), so it
-  will need a layout one module further down.
+* The estimator has no proofs, synthesis, layout or gate-level run yet.
+  Its beamformer alone is about 92,000 cells in a synthesis run made by hand
+  to the floorplan (doc/aoa_datapath.rst), so it will need a layout one
+  module further down.
+* The estimator's 30 mutation rows (M042 to M071) were run with
+  ``make mutants MUTANTS=...`` on their own, not in a whole ``make ci``, so
+  the CI time in the README does not include them yet. Their first run, with
+  every mutant compiled for the first time, took 13.1 CPU-minutes, and the
+  eqy proof of M061 added later takes 0.8 more.
 * The channel map's reorder buffers are eight flop arrays of 4,096 bits
   (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
   a macro. No synthesis or layout has been run on the map export with them.

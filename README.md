@@ -102,11 +102,19 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | 1024-entry list with random memory latency (20 to 180 clocks) and backpressure | within 300,000 clocks of the job start | 262,999 clocks | `make run-aoa_list1024` |
 | Results against the transaction-level model | every word equal | equal on every entry and header word of the suite | `make test` |
 | Model against a double-precision NumPy beamscan | within the bounds of `dv/scripts/check_aoa.py` | pass on 582 and 422 cells | `make run-aoa_model`, `make run-aoa_scene` |
+| Mutation rows M042 to M071 | each killed, proved equivalent with eqy or one of at most two waivers | 28 killed, M061 proved equivalent, M043 waived | `make mutants MUTANTS="M042 ... M071"` |
 
-The closure of the estimator (its coverage figure and cover points, proofs,
-mutation rows, synthesis, layout and gate-level runs) and the chain test of
-four Lhotse-ISAC blocks feeding it have not been run yet (see the known
-issues).
+The estimator's mutation rows were drawn with one test per unit file, the
+one of its testbench that covers most of the unit (`aoa_ctrl_queue`,
+`aoa_fetch_abort`, `aoa_wr_abort`, `aoa_dsp_random_stall` for the datapath
+units and `aoa_reset` for the top). The build of the copy costs far more
+than the run. Three rows that these tests missed moved to the
+unit test that catches them, and a fourth is caught by a new check that
+`o_irq` is low after reset. The generated ROMs are not drawn.
+
+The rest of the estimator's closure (its coverage figure and cover points,
+proofs, synthesis, layout and gate-level runs) and the chain test of four
+Lhotse-ISAC blocks feeding it have not been run yet (see the known issues).
 
 ## Running
 
@@ -132,7 +140,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make run-<test>` | one test; logs in `build/results/` |
 | `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, in `dv/formal/` |
 | `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` (`make coverage-report` reads the data of an earlier `make test`) |
-| `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only |
+| `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
 | `make pnr` | layout of the units within 40,000 cells (`LH_UNIT=<unit or list>`), then `syn/pnr_check.py` on the flow's reports, by hand (40 to 50 minutes a small unit) |
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and `top_scene_m128` on the netlist in Verilator, by hand |
