@@ -110,7 +110,8 @@ $(BUILD)/elab/aoa.ok: rtl/*.sv rtl/*.f
 # Simulation: one binary per testbench build, one run per test. A test.mk sets
 # <top>_SRC for each build (and optionally <top>_MODULE, the top module when it
 # differs from the build name, and <top>_FLAGS, extra Verilator options such
-# as parameter overrides) and <test>_TOP, <test>_ARGS (and optionally
+# as parameter overrides, and <top>_OPT_FAST, the C++ optimization of the
+# model in place of Verilator's -Os) and <test>_TOP, <test>_ARGS (and optionally
 # <test>_SEED, <test>_TIMEOUT, and <test>_POST, a command run from the
 # repository root after a clean simulation that must also exit 0).
 SIM_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh)
@@ -121,7 +122,7 @@ $(BUILD)/sim/$(1)/V$(1): $$(SIM_DEPS)
 	@mkdir -p $$(dir $$@)
 	@echo "build $(1)"
 	@TIMEFORMAT="%R %U %S"; { time $$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $$($(1)_FLAGS) $$($(1)_SRC) \
-	  --top-module $$(or $$($(1)_MODULE),$(1)) -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1; } \
+	  $$(if $$($(1)_OPT_FAST),-MAKEFLAGS OPT_FAST=$$($(1)_OPT_FAST)) --top-module $$(or $$($(1)_MODULE),$(1)) -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1; } \
 	  2> $$(dir $$@)build.time || (tail -40 $$(dir $$@)build.log; exit 1)
 endef
 $(foreach top,$(TOPS),$(eval $(call BUILD_template,$(top))))

@@ -5,6 +5,12 @@ tb_ctrl_map_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f dv/formal/lh_ctrl_ct
 tb_ctrl_list_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f dv/formal/lh_ctrl_ctx_props_bind.sv -Idv/units/ctrl \
   dv/units/ctrl/tb_ctrl.sv dv/units/ctrl/tb_ctrl_list_only.sv
 
+# The test selection compiles to one coroutine of 80,000 lines, which takes gcc
+# about 330 s at -Os and 40 s at -O0. The tests run for under a second either way.
+tb_ctrl_OPT_FAST := -O0
+tb_ctrl_map_only_OPT_FAST := -O0
+tb_ctrl_list_only_OPT_FAST := -O0
+
 TESTS += ctrl_regs ctrl_frames ctrl_events ctrl_reset ctrl_random ctrl_frames_map_only \
   ctrl_frames_list_only ctrl_reenable
 ctrl_regs_TOP := tb_ctrl
