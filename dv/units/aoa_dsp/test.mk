@@ -3,6 +3,7 @@ tb_aoa_dsp_SRC := rtl/lh_aoa_pkg.sv rtl/lh_ram_sp.sv rtl/lh_aoa_twiddle_rom.sv \
   dv/units/aoa_dsp/tb_aoa_dsp.sv
 # The reference loops would otherwise be unrolled into tens of megabytes of C++
 tb_aoa_dsp_FLAGS := --unroll-count 1
+tb_aoa_dsp_OPT_FAST := -O0
 
 TESTS += aoa_dsp_random
 aoa_dsp_random_TOP := tb_aoa_dsp
