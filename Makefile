@@ -19,8 +19,9 @@ SLANG_cfar0 := -G CFAR_EN=0 -G MAP_EXPORT_EN=1
 BUILD_nomap := -GCFAR_EN=1 -GMAP_EXPORT_EN=0
 SLANG_nomap := -G CFAR_EN=1 -G MAP_EXPORT_EN=0
 
-# Compiler cache for the C++ that Verilator emits. The three builds of the
-# top-level testbench and the mutation copies share most of it.
+# Compiler cache for the C++ that Verilator emits. In practice it only finds
+# Verilator's own library again, because ccache does not store a compile that
+# uses a precompiled header, and every model file uses one.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -52,8 +53,7 @@ endif
 all: lint elab test
 
 # What CI runs. The proofs run beside the suite, and the mutation runs come
-# last so that their builds find the suite's objects in the compiler cache.
-# The coverage report reads the suite's own data, so the suite runs once.
+# last. The coverage report reads the suite's own data, so the suite runs once.
 # Each step leaves its wall and CPU time (seconds) in $(BUILD)/<step>.time.
 ci:
 	@mkdir -p $(BUILD)
