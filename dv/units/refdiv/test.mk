@@ -1,4 +1,5 @@
 tb_refdiv_SRC := -f rtl/lh_common.f -f rtl/lh_refdiv.f dv/units/refdiv/tb_refdiv.sv
+tb_refdiv_OPT_FAST := -O0
 
 TESTS += refdiv_main
 refdiv_main_TOP := tb_refdiv
