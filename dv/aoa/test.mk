@@ -8,6 +8,7 @@ aoa_model_POST := $(PYTHON) dv/scripts/check_aoa.py $(BUILD)/results/aoa_model_c
 aoa_model_TIMEOUT := 300
 
 # Top-level tests against the model
+tb_aoa_OPT_FAST := -O0
 tb_aoa_SRC := -f rtl/lh_aoa.f rtl/lh_pkg.sv dv/models/lh_aoa_dv_pkg.sv dv/models/lh_axi_mem.sv \
   dv/models/lh_apb_host.sv -Idv/aoa dv/aoa/tb_aoa.sv
 
