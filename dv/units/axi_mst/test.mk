@@ -1,5 +1,6 @@
 tb_axi_mst_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f dv/models/lh_axi_mem.sv dv/formal/lh_axi_mst_props_bind.sv \
   dv/units/axi_mst/tb_axi_mst.sv
+tb_axi_mst_OPT_FAST := -O0
 
 TESTS += axi_mst_directed
 axi_mst_directed_TOP := tb_axi_mst
