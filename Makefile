@@ -122,7 +122,8 @@ $(BUILD)/sim/$(1)/V$(1): $$(SIM_DEPS)
 	@mkdir -p $$(dir $$@)
 	@echo "build $(1)"
 	@TIMEFORMAT="%R %U %S"; { time $$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $$($(1)_FLAGS) $$($(1)_SRC) \
-	  $$(if $$($(1)_OPT_FAST),-MAKEFLAGS OPT_FAST=$$($(1)_OPT_FAST)) --top-module $$(or $$($(1)_MODULE),$(1)) -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1; } \
+	  $$(if $$($(1)_OPT_FAST),-MAKEFLAGS OPT_FAST=$$($(1)_OPT_FAST)) \
+	  --top-module $$(or $$($(1)_MODULE),$(1)) -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1; } \
 	  2> $$(dir $$@)build.time || (tail -40 $$(dir $$@)build.log; exit 1)
 endef
 $(foreach top,$(TOPS),$(eval $(call BUILD_template,$(top))))
