@@ -11,6 +11,11 @@ tb_isac_nomap_SRC := $(tb_isac_SRC)
 tb_isac_nomap_MODULE := tb_isac
 tb_isac_nomap_FLAGS := $(tb_isac_FLAGS) -GMAP_EXPORT_EN=0
 
+# Each of the two other builds runs one scene test, which is cheaper to run
+# unoptimized than to compile at -Os
+tb_isac_cfar0_OPT_FAST := -O0
+tb_isac_nomap_OPT_FAST := -O0
+
 TOP_TESTS := top_scene_m128 top_scene_m512 top_flen_change top_reset top_abort top_late_ref \
   top_axi_error top_masked top_clutter top_near top_bad_ref top_blank_clutter
 TESTS += $(TOP_TESTS)
