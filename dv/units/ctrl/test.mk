@@ -5,8 +5,9 @@ tb_ctrl_map_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f dv/formal/lh_ctrl_ct
 tb_ctrl_list_only_SRC := -f rtl/lh_common.f -f rtl/lh_ctrl.f dv/formal/lh_ctrl_ctx_props_bind.sv -Idv/units/ctrl \
   dv/units/ctrl/tb_ctrl.sv dv/units/ctrl/tb_ctrl_list_only.sv
 
-# The test selection compiles to one coroutine of 80,000 lines, which takes gcc
-# about 330 s at -Os and 40 s at -O0. The tests run for under a second either way.
+# The test selection is inlined into one coroutine of 80,000 lines of C++. At
+# -O0 a build takes 121 CPU-s instead of 397, and every test still runs in
+# under a second.
 tb_ctrl_OPT_FAST := -O0
 tb_ctrl_map_only_OPT_FAST := -O0
 tb_ctrl_list_only_OPT_FAST := -O0
