@@ -1,5 +1,6 @@
 tb_cfar_list_SRC := -f rtl/lh_common.f -f rtl/lh_axi_mst.f rtl/lh_cfar_list.sv \
   dv/models/lh_axi_mem.sv dv/units/cfar_list/tb_cfar_list.sv
+tb_cfar_list_OPT_FAST := -O0
 
 TESTS += cfar_list_basic
 cfar_list_basic_TOP := tb_cfar_list
