@@ -216,12 +216,12 @@ own instead of inlining it at every call, which took one build of `tb_isac`
 from 48 to about 13 CPU-minutes and made its runs eight to ten times faster.
 Builds whose tests take little CPU time compile the model at `-O0` instead of
 Verilator's `-Os`, set as `<top>_OPT_FAST` in their `test.mk`. These are the
-control, reference divider, AXI master, RAM macro and estimator testbenches,
-and the top-level builds without the detector or without the map export, which
-run one test each. Most of these unit testbenches inline their whole test
-selection into one coroutine of 30,000 to 90,000 lines of C++, which gcc takes
-minutes to optimize. At `-O0` their tests run two to five times slower and the
-two top-level tests about seven times slower, which costs far less than the
-optimization did.
+control, reference divider, CFAR list, AXI master, RAM macro and estimator
+testbenches, and the top-level builds without the detector or without the map
+export, which run one test each. Most of these unit testbenches inline their
+whole test selection into one coroutine of 30,000 to 90,000 lines of C++,
+which gcc takes minutes to optimize. At `-O0` their tests run two to five
+times slower and the two top-level tests about seven times slower, which costs
+far less than the optimization did.
 The synthesis and gate-level figures are from the RTL before the deferred
 `ENABLE` of control (DR25), the channel map and the time stamp.
