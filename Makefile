@@ -19,10 +19,11 @@ SLANG_cfar0 := -G CFAR_EN=0 -G MAP_EXPORT_EN=1
 BUILD_nomap := -GCFAR_EN=1 -GMAP_EXPORT_EN=0
 SLANG_nomap := -G CFAR_EN=1 -G MAP_EXPORT_EN=0
 
-# Compiler cache for the C++ that Verilator emits. The three builds of the
-# top-level testbench and the mutation copies share most of it. Every model
+# Compiler cache for the C++ that Verilator emits. The mutation copies find
+# every file of the suite's build that the fault leaves unchanged. Every model
 # file includes a precompiled header built in the same run, which ccache
-# caches only with these sloppiness options.
+# caches only with these sloppiness options, and the output is split into a
+# fixed number of files, because Verilator would otherwise split it by -j.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -30,7 +31,7 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal \
+VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) --output-groups 8 -Wno-fatal \
   --x-initial unique --x-assign unique -Irtl -Idv/models
 VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 
@@ -55,8 +56,7 @@ endif
 all: lint elab test
 
 # What CI runs. The proofs run beside the suite, and the mutation runs come
-# last so that their builds find the suite's objects in the compiler cache.
-# The coverage report reads the suite's own data, so the suite runs once.
+# last. The coverage report reads the suite's own data, so the suite runs once.
 # Each step leaves its wall and CPU time (seconds) in $(BUILD)/<step>.time.
 ci:
 	@mkdir -p $(BUILD)
@@ -113,7 +113,8 @@ $(BUILD)/elab/aoa.ok: rtl/*.sv rtl/*.f
 # Simulation: one binary per testbench build, one run per test. A test.mk sets
 # <top>_SRC for each build (and optionally <top>_MODULE, the top module when it
 # differs from the build name, and <top>_FLAGS, extra Verilator options such
-# as parameter overrides) and <test>_TOP, <test>_ARGS (and optionally
+# as parameter overrides, and <top>_OPT_FAST, the C++ optimization of the
+# model in place of Verilator's -Os) and <test>_TOP, <test>_ARGS (and optionally
 # <test>_SEED, <test>_TIMEOUT, and <test>_POST, a command run from the
 # repository root after a clean simulation that must also exit 0).
 SIM_DEPS := $(wildcard rtl/*.sv rtl/*.f dv/*/*.sv dv/*/*.svh dv/*/*/*.sv dv/*/*/*.svh)
@@ -124,6 +125,7 @@ $(BUILD)/sim/$(1)/V$(1): $$(SIM_DEPS)
 	@mkdir -p $$(dir $$@)
 	@echo "build $(1)"
 	@TIMEFORMAT="%R %U %S"; { time $$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $$($(1)_FLAGS) $$($(1)_SRC) \
+	  $$(if $$($(1)_OPT_FAST),-MAKEFLAGS OPT_FAST=$$($(1)_OPT_FAST)) \
 	  --top-module $$(or $$($(1)_MODULE),$(1)) -Mdir $$(dir $$@) -o V$(1) > $$(dir $$@)build.log 2>&1; } \
 	  2> $$(dir $$@)build.time || (tail -40 $$(dir $$@)build.log; exit 1)
 endef
