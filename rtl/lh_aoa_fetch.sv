@@ -8,7 +8,10 @@
 // read again to catch a map that was rewritten during the job.
 module lh_aoa_fetch
   import lh_aoa_pkg::*;
-(
+#(
+    parameter int MAX_OUTSTANDING = MAX_READS,
+    parameter int ENTRY_BURST = MAX_BURST
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -56,13 +59,13 @@ module lh_aoa_fetch
   localparam int M_LOG_MIN = 7;
   localparam int DOPPLER_IDX_W = $clog2(M_MAX);
   localparam int OFFSET_W = CHAN_W + ROW_W + DOPPLER_IDX_W + 2;
-  localparam int ENTRY_DEPTH = 2 * MAX_BURST;
-  localparam int ELEM_DEPTH = MAX_READS;
+  localparam int ENTRY_DEPTH = 2 * ENTRY_BURST;
+  localparam int ELEM_DEPTH = MAX_OUTSTANDING;
   localparam int TAG_DEPTH = 4;
-  localparam int READS_W = $clog2(MAX_READS + 1);
+  localparam int READS_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int ENTRY_RES_W = $clog2(ENTRY_DEPTH + 1);
   localparam int ELEM_RES_W = $clog2(ELEM_DEPTH + 1);
-  localparam int BEATS_W = $clog2(MAX_BURST + 1);
+  localparam int BEATS_W = $clog2(ENTRY_BURST + 1);
   localparam logic [2:0] AXI_SIZE_16 = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
 
@@ -203,7 +206,7 @@ module lh_aoa_fetch
   read_tag_t rtag_head;
   logic rtag_empty;
   logic rtag_full;
-  logic [$clog2(MAX_READS+1)-1:0] rtag_count;
+  logic [$clog2(MAX_OUTSTANDING+1)-1:0] rtag_count;
   entry_beat_t entry_in;
   entry_beat_t entry_head;
   logic entry_empty;
@@ -256,8 +259,8 @@ module lh_aoa_fetch
   assign beats_to_4k = 9'd256 - {1'b0, entry_addr_r[11:4]};
 
   always_comb begin
-    entry_beats = BEATS_W'(MAX_BURST);
-    if (entry_left_r < COUNT_W'(MAX_BURST)) entry_beats = BEATS_W'(entry_left_r);
+    entry_beats = BEATS_W'(ENTRY_BURST);
+    if (entry_left_r < COUNT_W'(ENTRY_BURST)) entry_beats = BEATS_W'(entry_left_r);
     if (beats_to_4k < 9'(entry_beats)) entry_beats = BEATS_W'(beats_to_4k);
   end
 
@@ -278,7 +281,7 @@ module lh_aoa_fetch
 
   assign req_move = req_valid_r && (!ar_valid_r || i_axi_arready) && !stopped;
   assign req_free = !req_valid_r || req_move;
-  assign grant = req_free && !stopped && bursts_r < READS_W'(MAX_READS) &&
+  assign grant = req_free && !stopped && bursts_r < READS_W'(MAX_OUTSTANDING) &&
       (hdr_want || entry_want || elem_want);
   assign grant_hdr = grant && hdr_want;
   assign grant_entry = grant && !hdr_want && entry_want;
@@ -348,7 +351,7 @@ module lh_aoa_fetch
   // Outstanding burst tags
   lh_fifo #(
       .WIDTH($bits(read_tag_t)),
-      .DEPTH(MAX_READS)
+      .DEPTH(MAX_OUTSTANDING)
   ) u_read_tags (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -804,7 +807,7 @@ module lh_aoa_fetch
       {o_axi_araddr, o_axi_arlen}
   ));
   a_reads_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bursts_r <= READS_W'(MAX_READS));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bursts_r <= READS_W'(MAX_OUTSTANDING));
   a_r_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_q |-> !rtag_empty);
   a_r_id :

@@ -8,7 +8,10 @@
 // is outstanding, the final header goes out, and its response ends the job.
 module lh_aoa_wr
   import lh_aoa_pkg::*;
-(
+#(
+    parameter int FIFO_DEPTH = MAX_BURST,
+    parameter int MAX_OUTSTANDING = 16
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -57,14 +60,12 @@ module lh_aoa_wr
     output logic              o_axi_error
 );
 
-  localparam int FIFO_DEPTH = MAX_BURST;
   localparam int FIFO_CW = $clog2(FIFO_DEPTH + 1);
   localparam int RESULT_W = $bits(lh_aoa_result_t);
   localparam int BEAT_W = $clog2(MAX_BURST);
   localparam int BEAT_BYTES_LOG2 = $clog2(AXI_STRB_W);
   localparam int PAGE_LOG2 = 12;
   localparam int PAGE_BEATS_W = PAGE_LOG2 - BEAT_BYTES_LOG2;
-  localparam int MAX_OUTSTANDING = 16;
   localparam int OUTSTANDING_W = $clog2(MAX_OUTSTANDING + 1);
   localparam logic [2:0] AXI_SIZE_BEAT = 3'(BEAT_BYTES_LOG2);
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
