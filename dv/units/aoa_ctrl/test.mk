@@ -1,5 +1,6 @@
 # Estimator control unit: registers, refusals, queue, abort, counters and the register header
-tb_aoa_ctrl_SRC := rtl/lh_aoa_pkg.sv rtl/lh_aoa_ctrl.sv dv/units/aoa_ctrl/tb_aoa_ctrl.sv
+tb_aoa_ctrl_SRC := rtl/lh_aoa_pkg.sv rtl/lh_aoa_ctrl.sv dv/formal/lh_aoa_ctrl_props_bind.sv \
+  dv/units/aoa_ctrl/tb_aoa_ctrl.sv
 
 TESTS += aoa_ctrl_regs aoa_ctrl_queue aoa_ctrl_abort aoa_ctrl_counters
 aoa_ctrl_regs_TOP := tb_aoa_ctrl
