@@ -1,5 +1,5 @@
-tb_aoa_fetch_SRC := rtl/lh_aoa_pkg.sv rtl/lh_fifo.sv rtl/lh_aoa_fetch.sv dv/models/lh_axi_mem.sv \
-  dv/units/aoa_fetch/tb_aoa_fetch.sv
+tb_aoa_fetch_SRC := rtl/lh_aoa_pkg.sv rtl/lh_fifo.sv rtl/lh_aoa_fetch.sv dv/formal/lh_aoa_fetch_props_bind.sv \
+  dv/models/lh_axi_mem.sv dv/units/aoa_fetch/tb_aoa_fetch.sv
 
 TESTS += aoa_fetch_basic
 aoa_fetch_basic_TOP := tb_aoa_fetch

@@ -1,0 +1,273 @@
+// Formal harness of the fetch unit: control, the record sinks and an AXI slave around it
+module lh_aoa_fetch_formal
+  import lh_aoa_pkg::*;
+#(
+    parameter int MAX_OUTSTANDING = 2,
+    parameter int ENTRY_BURST = 1,
+    parameter int CAP = 2,
+    localparam int READ_COUNT_W = 7,
+    localparam int OPEN_W = $clog2(MAX_OUTSTANDING + 1) + 1,
+    localparam int ABORT_GAP = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic [READ_COUNT_W-1:0] i_watch,
+
+    // Control and sinks
+    input logic i_job_start,
+    input logic i_abort,
+    input logic i_elem_ready,
+    input logic i_check_ready,
+    input logic i_end_ready,
+
+    // AXI slave
+    input logic                  i_axi_arready,
+    input logic                  i_axi_rvalid,
+    input logic [AXI_DATA_W-1:0] i_axi_rdata,
+    input logic [           1:0] i_axi_rresp
+);
+
+  // List near the end of a page, headers after it, and the rows of each
+  // source in a region of their own (address bit 37)
+  lh_aoa_job_t job;
+  lh_aoa_elem_map_t [NUM_ELEM-1:0] elem_map;
+
+  always_comb begin
+    job = '0;
+    job.list = ADDR_W'(40'h0_0000_0F80);
+    job.cap = COUNT_W'(CAP);
+    for (int s = 0; s < NUM_SRC; s++) begin
+      job.sources[s].row_base = {SRC_W'(s), 1'b1, 37'd0};
+      job.sources[s].header   = ADDR_W'(40'h0_0000_2000) + ADDR_W'(HDR_BYTES * s);
+    end
+    for (int e = 0; e < NUM_ELEM; e++) elem_map[e] = ELEM_W'(e);
+  end
+
+  // Design under test
+  logic arvalid;
+  logic [AXI_ID_W-1:0] arid;
+  logic [ADDR_W-1:0] araddr;
+  logic [AXI_LEN_W-1:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic rready;
+  logic rlast;
+  logic elem_valid;
+  lh_aoa_elem_t elem;
+  logic check_valid;
+  lh_aoa_check_t check;
+  logic end_valid;
+  lh_aoa_fetch_end_t end_record;
+  logic axi_error;
+
+  lh_aoa_fetch #(
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .ENTRY_BURST    (ENTRY_BURST)
+  ) u_dut (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_start  (i_job_start),
+      .i_job        (job),
+      .i_elem_map   (elem_map),
+      .i_abort      (i_abort),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_arid   (arid),
+      .o_axi_araddr (araddr),
+      .o_axi_arlen  (arlen),
+      .o_axi_arsize (arsize),
+      .o_axi_arburst(arburst),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (rready),
+      .i_axi_rid    (AXI_ID_READ),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (rlast),
+      .o_elem_valid (elem_valid),
+      .i_elem_ready (i_elem_ready),
+      .o_elem       (elem),
+      .o_check_valid(check_valid),
+      .i_check_ready(i_check_ready),
+      .o_check      (check),
+      .o_end_valid  (end_valid),
+      .i_end_ready  (i_end_ready),
+      .o_end        (end_record),
+      .o_axi_error  (axi_error)
+  );
+
+  lh_aoa_fetch_props #(
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .READ_COUNT_W   (READ_COUNT_W),
+      .CELL_CHECK_W   (2)
+  ) u_props (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_watch      (i_watch),
+      .i_job_start  (i_job_start),
+      .i_job        (job),
+      .i_abort      (i_abort),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_araddr (araddr),
+      .o_axi_arlen  (arlen),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (rready),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (rlast),
+      .o_elem_valid (elem_valid),
+      .i_elem_ready (i_elem_ready),
+      .o_elem       (elem),
+      .o_check_valid(check_valid),
+      .i_check_ready(i_check_ready),
+      .o_check      (check),
+      .o_end_valid  (end_valid),
+      .i_end_ready  (i_end_ready)
+  );
+
+  // Slave: burst lengths and header kinds in issue order, and the beat of
+  // the oldest
+  typedef enum logic [1:0] {
+    BURST_DATA,
+    BURST_LIST_HEADER,
+    BURST_MAP_HEADER
+  } burst_e;
+
+  logic [OPEN_W-1:0] open_r;
+  logic [MAX_OUTSTANDING:0][AXI_LEN_W-1:0] open_len_r;
+  burst_e [MAX_OUTSTANDING:0] open_kind_r;
+  burst_e ar_burst;
+  logic [AXI_LEN_W-1:0] beat_r;
+  logic [OPEN_W-1:0] open_slot;
+  logic r_fire;
+
+  assign r_fire = i_axi_rvalid && rready;
+  assign rlast = beat_r == open_len_r[0];
+  assign open_slot = open_r - OPEN_W'(r_fire && rlast);
+
+  always_comb begin
+    ar_burst = BURST_DATA;
+    if (arlen == AXI_LEN_W'(HDR_BEATS - 1))
+      ar_burst = araddr == job.list ? BURST_LIST_HEADER : BURST_MAP_HEADER;
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      beat_r <= '0;
+    end else begin
+      open_r <= open_r + OPEN_W'(arvalid && i_axi_arready) - OPEN_W'(r_fire && rlast);
+      if (r_fire) beat_r <= rlast ? '0 : beat_r + 1'b1;
+      if (r_fire && rlast) begin
+        for (int slot = 0; slot < MAX_OUTSTANDING; slot++) begin
+          open_len_r[slot]  <= open_len_r[slot+1];
+          open_kind_r[slot] <= open_kind_r[slot+1];
+        end
+      end
+      if (arvalid && i_axi_arready && open_slot <= OPEN_W'(MAX_OUTSTANDING)) begin
+        open_len_r[open_slot]  <= arlen;
+        open_kind_r[open_slot] <= ar_burst;
+      end
+    end
+  end
+
+  // Headers that pass every check, at M = 128, with a list count of 0 to 3.
+  // Entry bursts are at most ENTRY_BURST beats, so a 4-beat burst is a
+  // header. Error responses still end a job as headers only.
+  logic [3:0][31:0] header_words;
+
+  always_comb begin
+    header_words = '0;
+    if (open_kind_r[0] == BURST_LIST_HEADER) begin
+      unique case (beat_r[1:0])
+        2'd0: begin
+          header_words[0] = LIST_MAGIC;
+          header_words[HW_LIST_COUNT] = 32'(i_axi_rdata[HW_LIST_COUNT*32+:2]);
+          header_words[HW_LIST_FLAGS] = 32'(1 << SRC_FLAG_VALID);
+        end
+        2'd1: header_words[HW_LIST_M-4] = 32'd128;
+        default: ;
+      endcase
+    end else begin
+      unique case (beat_r[1:0])
+        2'd0: begin
+          header_words[0] = CHAN_MAGIC;
+          header_words[HW_CHAN_M] = 32'd128;
+        end
+        2'd1: header_words[HW_CHAN_FLAGS-4] = 32'(1 << SRC_FLAG_VALID);
+        default: ;
+      endcase
+    end
+  end
+
+  // Entries of the job and the records that closed them
+  logic [COUNT_W-1:0] entries_r;
+  logic [COUNT_W-1:0] closed_r;
+  logic [3:0] abort_age_r;
+  logic r_hold_r;
+  logic [AXI_DATA_W-1:0] r_hold_data_r;
+  logic [1:0] r_hold_resp_r;
+  logic [READ_COUNT_W-1:0] watch_r;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entries_r <= '0;
+      closed_r <= '0;
+      abort_age_r <= 4'(ABORT_GAP);
+      r_hold_r <= 1'b0;
+    end else begin
+      if (i_job_start) begin
+        entries_r <= '0;
+        closed_r  <= '0;
+      end else begin
+        if (check_valid && i_check_ready) entries_r <= check.entries;
+        if (elem_valid && i_elem_ready && elem.last) closed_r <= closed_r + 1'b1;
+      end
+      if (i_abort) abort_age_r <= '0;
+      else if (abort_age_r != 4'(ABORT_GAP)) abort_age_r <= abort_age_r + 1'b1;
+      r_hold_r <= i_axi_rvalid && !rready;
+    end
+    r_hold_data_r <= i_axi_rdata;
+    r_hold_resp_r <= i_axi_rresp;
+    watch_r <= i_watch;
+  end
+
+`ifdef FORMAL
+  logic init_r = 1'b1;
+  logic started_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    init_r <= 1'b0;
+    if (i_job_start) started_r <= 1'b1;
+  end
+
+  always @(*) begin
+    if (init_r) assume (!i_rst_n);
+    if (!init_r) assume (i_watch == watch_r);
+
+    if (i_rst_n) begin
+      // A job starts once the last one has sent its end record and every
+      // element record, or some cycles after an abort
+      if (i_job_start) begin
+        assume (!u_props.running_r && !elem_valid);
+        assume (u_props.aborted_r ? abort_age_r == 4'(ABORT_GAP) : closed_r == entries_r);
+      end
+
+      // One abort pulse per job, never in the cycle of the start
+      if (i_abort) assume (started_r && !u_props.aborted_r && !i_job_start);
+
+      // Slave: read data only for an outstanding burst, held until taken
+      if (i_axi_rvalid) assume (open_r != '0);
+      if (i_axi_rvalid && open_kind_r[0] != BURST_DATA) assume (i_axi_rdata == header_words);
+      if (r_hold_r) begin
+        assume (i_axi_rvalid);
+        assume (i_axi_rdata == r_hold_data_r && i_axi_rresp == r_hold_resp_r);
+      end
+    end
+  end
+`endif
+
+  logic unused;
+  assign unused = ^{arid, arsize, arburst, end_record, axi_error};
+
+endmodule
