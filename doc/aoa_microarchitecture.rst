@@ -287,3 +287,113 @@ outstanding. Its word 2 is the number of entries issued, which after an
 abort is the number whose burst had started.
 An abort that arrives once the final header has been issued is ignored, so
 ``LAST_FLAGS`` always matches the header in memory.
+
+Proofs
+------
+
+``make formal`` runs SymbiYosys proofs of the ordering and progress rules of
+three units, each at a small size. Every property is written once, in a
+checker module (``dv/formal/lh_aoa_<unit>_props_bind.sv``) that looks only at
+the unit's ports. A proof instantiates the checker in its harness
+(``dv/formal/lh_aoa_<unit>_formal.sv``), which plays the rest of the block and
+the AXI slave, and the simulations of ``tb_aoa`` and of the unit testbenches
+bind the same checker into every instance of the unit and run its conditions
+as concurrent assertions.
+
+The ordering proofs follow one watched item with a counter model. The
+checker numbers the items as they go in and as they come out, keeps the tag
+of the item whose number is the watched one, and compares it when that
+number comes out. In a proof the watched number is a free constant, so the
+proof holds for every number. In simulation the checker watches the next
+item to go in after each comparison.
+
+=======================  =============================================  ==========================  ==========
+Proof                    Property                                       Size                        Mode
+=======================  =============================================  ==========================  ==========
+``aoa_wr_order``         The n-th result taken from the peak unit       16-entry FIFO cut to 2,     unbounded
+                         leaves as the n-th entry beat, in a burst at   2 bursts outstanding, up
+                         ``RESULT + 64 + 16 n``. No beat leaves before  to 2 entries a job
+                         its result came in, a job that was not
+                         aborted writes every result it was promised,
+                         and the final header counts the entries
+                         written.
+``aoa_fetch_pairing``    The n-th element read is the n-th element      2 reads outstanding,        unbounded,
+                         record. The record leaves only after its read  1-beat entry bursts,        undecided
+                         returned, with element number ``n mod 16``,    ``CAP`` 2, ``M`` = 128
+                         the read's error flag and the cell that its
+                         entry's Doppler bin selects from the returned
+                         beat. Element reads are single beats, and a
+                         job that was not aborted sends one record per
+                         element read.
+``aoa_ctrl_queue``       The n-th accepted push starts with the job     queue of 2 (as shipped),    unbounded
+                         registers it was pushed with, and every start  pushes counted modulo 4,
+                         is a queued push, so no job is dropped,        one bit of every job field
+                         repeated or reordered. ``PUSH`` is refused
+                         exactly when two jobs were queued in its
+                         setup cycle, and a refused push leaves the
+                         queue as it was.
+``aoa_wr_progress``,     The bounds in the next table                   as above                    unbounded
+``aoa_ctrl_progress``
+``aoa_fetch_progress``   The bounds in the next table                   as above                    unbounded,
+                                                                                                    undecided
+=======================  =============================================  ==========================  ==========
+
+The progress proofs bound each step that the unit takes on its own, counted
+from the cycle in which nothing outside the unit holds it back. A bound of 0
+means the same cycle.
+
+===================  =======================================================  =======
+Unit                 Handshake                                                Bound
+===================  =======================================================  =======
+``lh_aoa_wr``        check and end records taken while the job runs           0
+``lh_aoa_wr``        result taken while fewer than the FIFO depth are held    0
+                     and the job is not aborted
+``lh_aoa_wr``        B taken while a burst is open                            0
+``lh_aoa_wr``        W beats of an accepted address offered                   0
+``lh_aoa_wr``        entry burst on AW once results wait behind the           1
+                     acknowledged opening header, the channels are idle and
+                     a burst may still be opened
+``lh_aoa_wr``        final header on AW once the check and end records are    2
+                     in, every promised result is written (or the job was
+                     aborted) and nothing is outstanding
+``lh_aoa_fetch``     ``RREADY`` high in every cycle after the first out of    0
+                     reset
+``lh_aoa_fetch``     first read on AR after the job start                     3
+``lh_aoa_fetch``     check record after the last of the 20 header beats       3
+``lh_aoa_fetch``     end record after the last beat of the second header      3
+                     read, or after a headers-only check record is taken
+``lh_aoa_fetch``     element record offered after its beat returned, while    3
+                     the sink takes the records before it
+``lh_aoa_ctrl``      ``PREADY`` in every access phase                         0
+``lh_aoa_ctrl``      start pulse once a job is queued, none runs and no       1
+                     table write is in its setup phase
+``lh_aoa_ctrl``      abort pulse after an ``ABORT`` write to a running job    2
+                     that has not ended
+===================  =======================================================  =======
+
+The fetch proof also checks that AR holds its address and length until it is
+taken and that no more reads are outstanding than the unit's limit. Progress
+of the snapshot, beamformer and peak links is not proved. They are covered
+by the cycle counts of ``aoa_dsp_rate`` and ``aoa_list1024``.
+
+The harnesses assume what the rest of the block guarantees: one job at a
+time, at most one abort pulse per job and never in the cycle of the start,
+the check record once and then the end record once, no more results than
+the check promised and none after the abort, and valid and payload held
+until ready. The AXI slave answers only outstanding bursts, in order, with
+``RLAST`` on the last beat and B only after the last W beat. The fetch
+harness returns headers that pass the check (error responses still make a
+job headers only) and starts a new job no sooner than 8 cycles after an
+abort. The result base of the writer proof is 0, because the first four
+entries of a list share one 64-byte block and cannot meet a 4 KB boundary.
+
+Before each proof, Yosys simulates one reset cycle and keeps the state it
+reaches as the initial state, and ABC simplifies the model (``scorr``,
+``dc2``, ``dretime``) before ``pdr``. Without the reset state every flop
+starts free, so ``scorr`` finds almost nothing to merge and ``pdr`` takes
+several times longer.
+
+The two fetch proofs do not converge within their own timeout of 110 s,
+which keeps them from holding up CI, so ``make formal`` reports them as
+undecided and they are listed as known failures. Their checkers still run
+in every simulation of the unit and of ``lh_aoa``.

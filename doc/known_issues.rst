@@ -37,8 +37,14 @@ Not yet run or not met
   burst. An APB access in that cycle is tested (``aoa_reset``).
 * The chain test of four Lhotse-ISAC blocks feeding the estimator is not yet
   written.
-* The estimator has no proofs, mutation rows, synthesis, layout or
-  gate-level run yet. Its beamformer alone is about 92,000 cells in a
+* The fetch unit's proofs (``aoa_fetch_pairing``, ``aoa_fetch_progress``)
+  are undecided: ``pdr`` had not converged after 25 minutes at the sizes of
+  doc/aoa_microarchitecture.rst, on a machine shared with other runs, so
+  each stops at its 110 s timeout and fails. The same checks pass as concurrent assertions in the unit and
+  top-level simulations, which is not a proof. Lemmas on the unit's FIFOs
+  for a k-induction proof, or a smaller harness, are still to be written.
+* The estimator has no mutation rows, synthesis, layout or gate-level run
+  yet. Its beamformer alone is about 92,000 cells in a
   synthesis run made by hand to the floorplan (doc/aoa_datapath.rst), so it
   will need a layout one module further down.
 * The channel map's reorder buffers are eight flop arrays of 4,096 bits

@@ -103,7 +103,7 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | Results against the transaction-level model | every word equal | equal on every entry and header word of the suite | `make test` |
 | Model against a double-precision NumPy beamscan | within the bounds of `dv/scripts/check_aoa.py` | pass on 582 and 422 cells | `make run-aoa_model`, `make run-aoa_scene` |
 
-The closure of the estimator (its coverage figure and cover points, proofs,
+The closure of the estimator (its coverage figure and cover points,
 mutation rows, synthesis, layout and gate-level runs) and the chain test of
 four Lhotse-ISAC blocks feeding it have not been run yet (see the known
 issues).
@@ -130,7 +130,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make elab` | Yosys `read_slang` on the whole design; fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
-| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, in `dv/formal/` |
+| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, and of the estimator's result order, read pairing, job queue and progress bounds, in `dv/formal/` |
 | `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
