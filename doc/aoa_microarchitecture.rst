@@ -393,6 +393,23 @@ reaches as the initial state, and ABC simplifies the model (``scorr``,
 starts free, so ``scorr`` finds almost nothing to merge and ``pdr`` takes
 several times longer.
 
+A run of ``make formal`` with three jobs, on a machine shared with other
+builds (load about 20 on 8 cores), gave these times:
+
+=======================  ==========  ======
+Proof                    Status      Time
+=======================  ==========  ======
+``aoa_wr_order``         PASS        93 s
+``aoa_wr_progress``      PASS        94 s
+``aoa_ctrl_queue``       PASS        106 s
+``aoa_ctrl_progress``    PASS        21 s
+``aoa_fetch_pairing``    TIMEOUT     111 s
+``aoa_fetch_progress``   TIMEOUT     111 s
+=======================  ==========  ======
+
+An earlier run of the same four passing proofs under less load took 51 s,
+77 s, 69 s and 10 s.
+
 The two fetch proofs do not converge within their own timeout of 110 s,
 which keeps them from holding up CI, so ``make formal`` reports them as
 undecided and they are listed as known failures. Their checkers still run
