@@ -407,8 +407,8 @@ Proof                    Status      Time
 ``aoa_fetch_progress``   TIMEOUT     111 s
 =======================  ==========  ======
 
-An earlier run of the same four passing proofs under less load took 51 s,
-77 s, 69 s and 10 s.
+An earlier run of the same four passing proofs on the same machine took
+51 s, 77 s, 69 s and 10 s, so the times vary with the load.
 
 The two fetch proofs do not converge within their own timeout of 110 s,
 which keeps them from holding up CI, so ``make formal`` reports them as
