@@ -113,7 +113,7 @@ unit test that catches them, and a fourth is caught by a new check that
 `o_irq` is low after reset. The generated ROMs are not drawn.
 
 The rest of the estimator's closure (its coverage figure and cover points,
-proofs, synthesis, layout and gate-level runs) and the chain test of four
+synthesis, layout and gate-level runs) and the chain test of four
 Lhotse-ISAC blocks feeding it have not been run yet (see the known issues).
 
 ## Running
@@ -138,7 +138,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make elab` | Yosys `read_slang` on the whole design; fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
-| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, in `dv/formal/` |
+| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, and of the estimator's result order, read pairing, job queue and progress bounds, in `dv/formal/` |
 | `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
