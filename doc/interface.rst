@@ -874,9 +874,9 @@ engine output              ``sum x[n] e^(-j2 pi kn/N)`` (FFT) or
                            ``sum X[k] e^(+j2 pi kn/N)`` (IFFT), no 1/N
 frequency buffer           18-bit I and Q and a block exponent
 corner-turn samples        16-bit I and Q rounded from 18 bits, exponent + 2
-Doppler input              18-bit I and Q at the frame exponent, the largest
-                           exponent of any processed symbol and channel of the
-                           frame
+Doppler input              20-bit I and Q with two fraction bits at the frame
+                           exponent, the largest exponent of any processed
+                           symbol and channel of the frame
 map cells                  IEEE-754 binary32, round to nearest even
 =========================  =====================================================
 
@@ -930,7 +930,14 @@ exponent plus 2 per symbol and channel. On the read side each sample is shifted
 right, with rounding, by the frame exponent minus its own exponent (a shift of
 17 or more gives zero), so every sample of the frame shares one exponent. The
 clutter mean is the exact 25-bit sum times ``round(2^25 / N)`` from a constant
-table, rounded, where ``N`` is the number of processed symbols of the channel.
+table, rounded to a quarter LSB, where ``N`` is the number of processed,
+non-blank symbols of the channel. The mean is subtracted at that precision,
+and the Doppler engine takes the samples with their two fraction bits. We keep
+the fraction bits for the channel map, because the rounding error of the mean
+is repeated in all ``N`` samples and adds up at Doppler 0, to at most about
+``N / 8`` LSB per component. With a mean rounded to whole LSBs it would reach
+``N / 2`` LSB, which in a clutter scene exceeds the channel map bound below,
+while the squared power map hides it.
 The Doppler engine grows its words by one bit per stage, sums the power of the
 four channels exactly, and folds the frame exponent into the binary32 cells.
 
@@ -939,7 +946,9 @@ Channel map cell
 
 A channel map cell holds ``X[c](n, d) = sum over m of w(m) r[c][m](n)
 e^(-j2 pi md/M)``, the term inside the magnitude of the map cell formula
-above, in units of an input sample. Let ``a + jb`` be the Doppler engine's
+above, in units of an input sample. Clutter removal follows the same rule as
+for the map cell, with the same mean per bin and channel, so the four channel
+cells of a bin add up to its map cell. Let ``a + jb`` be the Doppler engine's
 output for that cell, integers at exponent ``f`` (the frame exponent with the
 engine's own growth folded in). The cell exponent ``E`` is the smallest
 integer of at least -128 for which ``round(a x 2^(f - E))`` and

@@ -44,15 +44,6 @@ Not yet run or not met
 * The channel map's reorder buffers are eight flop arrays of 4,096 bits
   (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
   a macro. No synthesis or layout has been run on the map export with them.
-* ``top_zero_scale_blank_chan`` (the blank-symbol scene with clutter removal
-  and the channel map on, added so that zero cells with ``E = -128`` are
-  written at the top level) fails: 788 channel map cells at Doppler 0 lie
-  outside the bound, for example channel 0 cell (0, 0) at about 1.6e6 where
-  the model has about 1e-7, while the channels still sum to the power map.
-  The power map check of the same scene allows for the blank symbols in the
-  slow-time mean and the channel map check does not, so the difference is
-  in the clutter removal around blank symbols. Which of the model or the
-  design follows the specification there is not yet decided.
 * ``top_skip_after_drops`` shows the token half of the DR20 fix (the
   references of dropped symbols are freed) but not the other half (a skipped
   frame's packets taken without a free slot). A planted fault in that half
@@ -77,7 +68,8 @@ Open points
 * The new top-level checks of the channel map, the time stamps and the map
   row errors were each shown to fail on a planted fault, run outside the
   repository. A zero cell written with the wrong exponent passes the scene
-  tests, because their scenes have no zero cell, hence the test above.
+  tests, because their scenes have no zero cell, hence
+  ``top_zero_scale_blank_chan``.
 
 * Receive channels stay aligned across a reset of the block only if the front
   end restarts its streams aligned, which the specification requires. With

@@ -406,9 +406,10 @@ engine output                   18-bit I and Q, no normalisation by N: the
 frequency buffer                18-bit I and Q with ``o_fb_exp``
 corner-turn samples             16-bit I and Q, rounded from 18 bits with
                                 saturation, exponent of the block plus 2
-Doppler input                   18-bit I and Q, all samples of a frame at the
-                                frame exponent (the largest valid exponent of
-                                the frame)
+Doppler input                   20-bit I and Q with two fraction bits, all
+                                samples of a frame at the frame exponent (the
+                                largest valid exponent of the frame), the
+                                clutter mean subtracted to a quarter LSB
 Doppler window output           20-bit I and Q with two fraction bits (a
                                 quarter of an input LSB), exact when the
                                 window is disabled

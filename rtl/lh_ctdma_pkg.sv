@@ -16,7 +16,7 @@ package lh_ctdma_pkg;
 
   localparam int COUNT_W = SYM_W + 1;
   localparam int SUM_W = SAMPLE_W + SYM_W;
-  localparam int MEAN_W = SAMPLE_W + 1;
+  localparam int MEAN_W = SAMPLE_W + 1 + DOP_FRAC_W;
   localparam int RECIP_W = 26;
   localparam int RECIP_FRAC = 25;
   localparam int READ_BURST_BEATS = 256;

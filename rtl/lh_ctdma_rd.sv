@@ -56,6 +56,7 @@ module lh_ctdma_rd
   localparam int RECIP_SPLIT = RECIP_W / 2;
   localparam int PART_W = SUM_W + RECIP_SPLIT + 1;
   localparam int PRODUCT_W = SUM_W + RECIP_W + 1;
+  localparam int MEAN_SHIFT = RECIP_FRAC - DOP_FRAC_W;
   localparam int PAIRS = RANGE_BINS / 2;
 
   typedef enum logic [2:0] {
@@ -347,8 +348,10 @@ module lh_ctdma_rd
 
   assign fill_done = (state_r == ST_FILL) && f4_valid_r && (f4_index_r == last_beat(frame_r.flen));
 
-  // Clutter mean: sum times round(2^25 / N), in four stages per value. Step
-  // index is {bin, channel, component}.
+  // Clutter mean: sum times round(2^25 / N), in four stages per value, kept
+  // to a quarter LSB. A mean rounded to whole LSBs leaves up to N / 2 LSB at
+  // Doppler 0, which is above the channel map's error bound in clutter scenes.
+  // Step index is {bin, channel, component}.
   logic [$clog2(MEAN_STEPS)-1:0] step_r;
   logic step_valid_r;
   logic m1_valid_r;
@@ -407,12 +410,12 @@ module lh_ctdma_rd
   always_ff @(posedge i_clk) begin
     if (m3_valid_r) begin
       logic signed [MEAN_W-1:0] mean;
-      logic signed [PRODUCT_W-RECIP_FRAC-1:0] floor_value;
-      logic [RECIP_FRAC-1:0] fraction;
+      logic signed [PRODUCT_W-MEAN_SHIFT-1:0] floor_value;
+      logic [MEAN_SHIFT-1:0] fraction;
       logic up;
-      floor_value = m3_product_r[PRODUCT_W-1:RECIP_FRAC];
-      fraction = m3_product_r[RECIP_FRAC-1:0];
-      up = fraction[RECIP_FRAC-1] && ((|fraction[RECIP_FRAC-2:0]) || floor_value[0]);
+      floor_value = m3_product_r[PRODUCT_W-1:MEAN_SHIFT];
+      fraction = m3_product_r[MEAN_SHIFT-1:0];
+      up = fraction[MEAN_SHIFT-1] && ((|fraction[MEAN_SHIFT-2:0]) || floor_value[0]);
       mean = MEAN_W'(floor_value + $bits(floor_value)'(up));
       if (!clutter_r) mean = '0;
       if (m3_step_r[0]) mean_r[m3_step_r[CH_W+1]][m3_step_r[CH_W:1]].q <= mean;

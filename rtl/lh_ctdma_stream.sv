@@ -20,10 +20,10 @@ module lh_ctdma_stream
     output logic [ BB_AW-1:0]           o_bb_addr,
     input  logic [NUM_CH-1:0][BB_W-1:0] i_bb_rdata,
 
-    output logic        o_dop_valid,
-    input  logic        i_dop_ready,
-    output lh_cplx_t    o_dop_data,
-    output lh_dop_tag_t o_dop_tag,
+    output logic           o_dop_valid,
+    input  logic           i_dop_ready,
+    output lh_dop_sample_t o_dop_data,
+    output lh_dop_tag_t    o_dop_tag,
 
     output logic o_idle
 );
@@ -33,7 +33,7 @@ module lh_ctdma_stream
 
   typedef struct packed {
     lh_dop_tag_t tag;
-    lh_cplx_t data;
+    lh_dop_sample_t data;
   } out_t;
 
   logic active_r;
@@ -124,8 +124,8 @@ module lh_ctdma_stream
     s2_r.tag.first <= s1_first_r;
     s2_r.tag.last <= s1_last_r;
     if (word[BB_W-1]) begin
-      s2_r.data.i <= DATA_W'(sample.i) - DATA_W'(mean.i);
-      s2_r.data.q <= DATA_W'(sample.q) - DATA_W'(mean.q);
+      s2_r.data.i <= (DOP_DATA_W'(sample.i) <<< DOP_FRAC_W) - DOP_DATA_W'(mean.i);
+      s2_r.data.q <= (DOP_DATA_W'(sample.q) <<< DOP_FRAC_W) - DOP_DATA_W'(mean.q);
     end else begin
       s2_r.data <= '0;
     end

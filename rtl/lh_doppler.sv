@@ -24,10 +24,10 @@ module lh_doppler
     output logic         o_frame_ready,
     input  lh_be_frame_t i_frame,
 
-    input  logic        i_in_valid,
-    output logic        o_in_ready,
-    input  lh_cplx_t    i_in_data,
-    input  lh_dop_tag_t i_in_tag,
+    input  logic           i_in_valid,
+    output logic           o_in_ready,
+    input  lh_dop_sample_t i_in_data,
+    input  lh_dop_tag_t    i_in_tag,
 
     input lh_ctx_cfg_t [NUM_CTX-1:0] i_ctx_cfg,
 
@@ -56,8 +56,8 @@ module lh_doppler
 );
 
   localparam int COUNT_W = 20;
-  localparam int KEEP_FRAC_W = 2;
-  localparam int ENTRY_W = DATA_W + KEEP_FRAC_W;
+  localparam int KEEP_FRAC_W = DOP_FRAC_W;
+  localparam int ENTRY_W = DOP_DATA_W;
   localparam int FFT_IN_W = ENTRY_W + 1;
   localparam int FFT_OUT_W = FFT_IN_W + 9;
   localparam int ACC_W = 2 * FFT_OUT_W + 2;
@@ -66,8 +66,8 @@ module lh_doppler
   localparam int WIN_AW = $clog2(WIN_DEPTH);
   localparam int SLOW_W = $clog2(M_MAX);
   localparam int WIN_FRAC_W = 16;
-  localparam int DROP_W = WIN_FRAC_W - KEEP_FRAC_W;
-  localparam int WPROD_W = DATA_W + WIN_W + 1;
+  localparam int DROP_W = WIN_FRAC_W;
+  localparam int WPROD_W = DOP_DATA_W + WIN_W + 1;
   localparam int CELL_TAG_W = $bits(lh_cell_tag_t);
   localparam int OUT_DEPTH = 8;
   localparam int OUT_CW = $clog2(OUT_DEPTH + 1);
@@ -134,7 +134,7 @@ module lh_doppler
   // Input slot
   logic hold_valid_r;
   logic hold_valid_nxt;
-  lh_cplx_t hold_data_r;
+  lh_dop_sample_t hold_data_r;
 
   // The slot counts as accepted, so the frame closes its input once the
   // sample in the slot is the last one
@@ -285,8 +285,8 @@ module lh_doppler
   assign o_tbl_rdata = tbl_read_r ? win_rdata : tbl_hold_r;
 
   // Input slot
-  logic signed [DATA_W-1:0] s0_re_r;
-  logic signed [DATA_W-1:0] s0_im_r;
+  logic signed [DOP_DATA_W-1:0] s0_re_r;
+  logic signed [DOP_DATA_W-1:0] s0_im_r;
   logic s0_windowed_r;
   logic [COUNT_W-1:0] s0_count_r;
   logic s0_gen_r;
@@ -303,8 +303,8 @@ module lh_doppler
   // Window products
   logic signed [WPROD_W-1:0] s1_re_r;
   logic signed [WPROD_W-1:0] s1_im_r;
-  logic signed [DATA_W-1:0] s1_raw_re_r;
-  logic signed [DATA_W-1:0] s1_raw_im_r;
+  logic signed [DOP_DATA_W-1:0] s1_raw_re_r;
+  logic signed [DOP_DATA_W-1:0] s1_raw_im_r;
   logic s1_windowed_r;
   logic [COUNT_W-1:0] s1_count_r;
   logic s1_gen_r;
@@ -344,8 +344,8 @@ module lh_doppler
       entry_re = round_even(s1_re_r);
       entry_im = round_even(s1_im_r);
     end else begin
-      entry_re = {s1_raw_re_r, KEEP_FRAC_W'(0)};
-      entry_im = {s1_raw_im_r, KEEP_FRAC_W'(0)};
+      entry_re = s1_raw_re_r;
+      entry_im = s1_raw_im_r;
     end
   end
 

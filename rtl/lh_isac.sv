@@ -162,7 +162,7 @@ module lh_isac
   lh_be_frame_t ct_frame;
   logic dop_valid;
   logic dop_ready;
-  lh_cplx_t dop_data;
+  lh_dop_sample_t dop_data;
   lh_dop_tag_t dop_tag;
   logic be_frame_valid;
   logic be_frame_ready;

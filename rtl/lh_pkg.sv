@@ -22,6 +22,8 @@ package lh_pkg;
   // Data formats
   localparam int SAMPLE_W = 16;
   localparam int DATA_W = 18;
+  localparam int DOP_FRAC_W = 2;
+  localparam int DOP_DATA_W = DATA_W + DOP_FRAC_W;
   localparam int EXP_W = 8;
   localparam int SHIFT_W = 5;
   localparam int LEVEL_W = 6;
@@ -116,6 +118,12 @@ package lh_pkg;
     logic signed [DATA_W-1:0] q;
     logic signed [DATA_W-1:0] i;
   } lh_cplx_t;
+
+  // One slow-time sample into the Doppler engine, with DOP_FRAC_W fraction bits
+  typedef struct packed {
+    logic signed [DOP_DATA_W-1:0] q;
+    logic signed [DOP_DATA_W-1:0] i;
+  } lh_dop_sample_t;
 
   // One reference subcarrier as sent by the mapper
   typedef struct packed {

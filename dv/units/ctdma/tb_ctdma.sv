@@ -44,7 +44,7 @@ module tb_ctdma;
   lh_be_frame_t frame;
   logic dop_valid;
   logic dop_ready;
-  lh_cplx_t dop_data;
+  lh_dop_sample_t dop_data;
   lh_dop_tag_t dop_tag;
   logic sym_done;
   logic [CTX_W-1:0] sym_done_ctx;
@@ -631,17 +631,17 @@ module tb_ctdma;
             end
           end
           if (f.plan.clutter && count > 0) begin
-            mean_i = round_half_even_shift(sum_i * reciprocal(count), 25);
-            mean_q = round_half_even_shift(sum_q * reciprocal(count), 25);
-            if (real'(mean_i) - real'(sum_i) / count > 1.0 ||
-                real'(sum_i) / count - real'(mean_i) > 1.0) begin
-              $error("model mean %0d far from %f", mean_i, real'(sum_i) / count);
+            mean_i = round_half_even_shift(sum_i * reciprocal(count), 25 - DOP_FRAC_W);
+            mean_q = round_half_even_shift(sum_q * reciprocal(count), 25 - DOP_FRAC_W);
+            if (real'(mean_i) / (1 << DOP_FRAC_W) - real'(sum_i) / count > 0.25 ||
+                real'(sum_i) / count - real'(mean_i) / (1 << DOP_FRAC_W) > 0.25) begin
+              $error("model mean %0d quarters far from %f", mean_i, real'(sum_i) / count);
               errors++;
             end
           end
           for (int sym = 0; sym < f.plan.m; sym++) begin
-            int want_i = valid[sym] ? aligned_i[sym] - mean_i : 0;
-            int want_q = valid[sym] ? aligned_q[sym] - mean_q : 0;
+            int want_i = valid[sym] ? (aligned_i[sym] <<< DOP_FRAC_W) - mean_i : 0;
+            int want_q = valid[sym] ? (aligned_q[sym] <<< DOP_FRAC_W) - mean_q : 0;
             int guard = 0;
             do begin
               @(negedge clk);

@@ -15,7 +15,7 @@ module tb_doppler;
   lh_be_frame_t frame_in = '0;
   logic in_valid = 1'b0;
   logic in_ready;
-  lh_cplx_t in_data = '0;
+  lh_dop_sample_t in_data = '0;
   lh_dop_tag_t in_tag = '0;
   lh_ctx_cfg_t [NUM_CTX-1:0] ctx_cfg = '0;
   logic tbl_valid = 1'b0;
@@ -398,8 +398,8 @@ module tb_doppler;
             end
           end
           in_valid = 1'b1;
-          in_data.i = DATA_W'(f.xr[k]);
-          in_data.q = DATA_W'(f.xi[k]);
+          in_data.i = DOP_DATA_W'(f.xr[k]) <<< DOP_FRAC_W;
+          in_data.q = DOP_DATA_W'(f.xi[k]) <<< DOP_FRAC_W;
           in_tag.ctx = f.rec.ctx;
           in_tag.bin = RANGE_W'(bin);
           in_tag.ch = CH_W'(ch);
