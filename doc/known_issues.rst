@@ -105,5 +105,10 @@ Open points
   beat on the receive ports, written twice.
 * ``top_enable_last_ref`` (``ENABLE`` cleared during a frame, the last
   reference delivered in the cycles after the frame end) passes on the fixed
-  RTL with the map checked against the model. It has not been run on the RTL
-  before the fix, so it is not shown to fail there.
+  RTL with the map checked against the model. It also passes on the RTL
+  before the fix (today's testbench, with the framer busy flag taken out of
+  ``lh_ingest`` and the old busy and running terms restored in ``lh_isac``,
+  seed 21), so it does not show the fix. Its last packet evidently misses the
+  window of about six cycles after the framer goes idle that the fix closes,
+  and the test has not yet been changed to aim at that window. The busy flag
+  itself is checked by the ingest unit tests.
