@@ -172,10 +172,11 @@ test-times:
 	@awk '{if ($$3 ~ /\/build$$/) builds += $$1; else runs += $$1} \
 	  END {printf "CPU time of the suite: builds %.1f min, runs %.1f min\n", builds / 60, runs / 60}' $(BUILD)/times.txt
 
-# Coverage of rtl/ over the whole suite: lines and branches against the
-# target, less the entries of dv/coverage_exclusions.txt, and the test plan's
-# cover points. The report reads the merged data, its lcov export and the
-# annotated sources.
+# Coverage of rtl/ over the whole suite, judged per block (lh_isac, lh_aoa):
+# lines and branches against the target, less the entries of
+# dv/coverage_exclusions.txt, and every cover point of the block's test plan.
+# The shared wrappers count on a line of their own with the same target. The
+# report reads the merged data, its lcov export and the annotated sources.
 COV_TARGET := 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
@@ -196,7 +197,8 @@ coverage-report:
 	    >> $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; echo "coverage: verilator_coverage failed"; exit 1; }
 	@set -o pipefail; $(PYTHON) dv/scripts/coverage_report.py --info $(COV_DIR)/merged.info \
 	  --data $(COV_DIR)/merged.dat --annotated $(COV_DIR)/annotated --exclusions dv/coverage_exclusions.txt \
-	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) --known-fails dv/known_fails.txt \
+	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) --blocks rtl/lh_isac.f rtl/lh_aoa.f \
+	  --known-fails dv/known_fails.txt \
 	  --tests $(addprefix $(BUILD)/results/,$(addsuffix .dat,$(TESTS))) | tee $(COV_DIR)/report.txt
 
 # Synthesis on ASAP7 with the OpenROAD flow scripts, from a copy of rtl/ and

@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point figures of rtl/ from verilator_coverage output.
+"""Line, branch and cover-point figures of each block of rtl/ from verilator_coverage output.
 
 Lines come from the lcov export of the merged data, branches and the test
-plan's cover points from the merged data file itself, and the annotated
-sources give the text that dv/coverage_exclusions.txt selects by. Exits 1
-when lines or branches are below the target, a cover point has a zero count,
-an input is missing or a line of any input cannot be parsed.
+plans' cover points from the merged data file itself, and the annotated
+sources give the text that dv/coverage_exclusions.txt selects by. A block is
+a top file list (rtl/lh_isac.f, rtl/lh_aoa.f), and its cover points are those
+of <top>_cover. Files that more than one block lists are counted once, on a
+shared line of their own. Exits 1 when a block or the shared line is below
+the target in lines or branches, a block has no data or no cover point, a
+cover point has a zero count, an input is missing or a line of any input
+cannot be parsed.
 """
 
 import argparse
@@ -14,8 +18,6 @@ import os
 import re
 import sys
 from collections import defaultdict
-
-COVER_PAGE = "v_user/lh_isac_cover"
 
 # Verilator marks the arms of if, else if, else, case and ?: with these
 # comments, some as line points and some as branch points
@@ -162,9 +164,9 @@ def select(source, selector):
 
 def read_data(path):
     """Branch points per file as {(line, column, kind): count}, and the count
-    of each cover point of the test plan, both summed over instances."""
+    of each cover point by its cover page, both summed over instances."""
     branches = defaultdict(lambda: defaultdict(int))
-    points = defaultdict(int)
+    points = defaultdict(lambda: defaultdict(int))
     with open(path, encoding="latin-1") as data:
         for number, text in enumerate(data, 1):
             text = text.rstrip("\n")
@@ -184,8 +186,9 @@ def read_data(path):
             count = int(match[2])
             if keys["t"] == "user":
                 # A parameterized module gets a suffix on its page name
-                if keys.get("page", "").split("__")[0] == COVER_PAGE:
-                    points[keys["o"]] += count
+                page = keys.get("page", "").split("__")[0]
+                if page.endswith("_cover"):
+                    points[page][keys["o"]] += count
             elif keys["o"] in BRANCH_KINDS:
                 branches[keys["f"]][(int(keys["l"]), int(keys["n"]), keys["o"])] += count
     return branches, points
@@ -204,6 +207,26 @@ def read_units(lists):
     return units
 
 
+def read_list(path, seen=None):
+    """Files of a file list, following its -f lines."""
+    seen = set() if seen is None else seen
+    files = []
+    if path in seen:
+        return files
+    seen.add(path)
+    if not os.path.isfile(path):
+        error(f"missing file list {path}")
+        return files
+    with open(path) as file_list:
+        for text in file_list:
+            text = text.strip()
+            if text.startswith("-f "):
+                files += read_list(text[3:].strip(), seen)
+            elif text and not text.startswith("-"):
+                files.append(text)
+    return files
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -217,6 +240,7 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--units", nargs="*", default=[], help="file lists that give each file's unit")
+    parser.add_argument("--blocks", nargs="+", required=True, help="top file list of each block")
     parser.add_argument("--tests", nargs="*", default=[], help="per-test data files that must exist")
     parser.add_argument("--known-fails", help="listed failing tests, whose runs stop before writing data")
     args = parser.parse_args()
@@ -337,27 +361,61 @@ def main():
     print()
     show("total " + args.prefix, total)
 
-    # Cover points of the test plan
-    print("\nCover points")
-    if not points:
-        error(f"no cover point of {COVER_PAGE} in {args.data}")
-    for name in sorted(points):
-        print(f"  {name:36s} {points[name]:10d}{'   NOT HIT' if points[name] == 0 else ''}")
+    # Blocks: each file of rtl/ belongs to the one block that lists it, or to
+    # the shared line when more than one block lists it
+    blocks = [os.path.basename(path)[:-2] for path in args.blocks]
+    owners = defaultdict(set)
+    for name, path in zip(blocks, args.blocks):
+        for listed in read_list(path):
+            owners[listed].add(name)
+    groups = {name: [0, 0, 0, 0] for name in blocks + ["shared"]}
+    members = defaultdict(list)
+    for path, figures in rows:
+        if not owners[path]:
+            error(f"{path} is in no block's file list")
+            continue
+        group = "shared" if len(owners[path]) > 1 else next(iter(owners[path]))
+        groups[group] = [sum_value + value for sum_value, value in zip(groups[group], figures)]
+        members[group].append(os.path.basename(path))
+    print("\nBlock                              lines                    branches")
+    for name in blocks + ["shared"]:
+        show(name, groups[name])
+    print(f"  shared files: {' '.join(sorted(members['shared'])) or 'none'}")
 
-    # Verdict
+    # Cover points of each block's test plan
+    for name in blocks:
+        page = f"v_user/{name}_cover"
+        print(f"\nCover points of {page}")
+        for point in sorted(points[page]):
+            count = points[page][point]
+            print(f"  {point:36s} {count:10d}{'   NOT HIT' if count == 0 else ''}")
+
+    # Verdict per block, then the shared line
     failed = bool(errors)
-    line_percent = percent(total[0], total[1])
-    branch_percent = percent(total[2], total[3])
-    if line_percent < args.target:
-        print(f"lines {line_percent:.1f}% below the target of {args.target:.0f}%")
-        failed = True
-    if branch_percent < args.target:
-        print(f"branches {branch_percent:.1f}% below the target of {args.target:.0f}%")
-        failed = True
-    unhit = [name for name in sorted(points) if points[name] == 0]
-    if unhit:
-        print(f"{len(unhit)} cover points not hit: {' '.join(unhit)}")
-        failed = True
+    print("\nVerdict")
+    for name in blocks + ["shared"]:
+        line_hit, line_total, branch_hit, branch_total = groups[name]
+        faults = []
+        if line_total == 0 or branch_total == 0:
+            faults.append("no line or branch data")
+        else:
+            if percent(line_hit, line_total) < args.target:
+                faults.append(f"lines {percent(line_hit, line_total):.1f}% below {args.target:.0f}%")
+            if percent(branch_hit, branch_total) < args.target:
+                faults.append(f"branches {percent(branch_hit, branch_total):.1f}% below {args.target:.0f}%")
+        text = f"lines {percent(line_hit, line_total):.1f}%, branches {percent(branch_hit, branch_total):.1f}%"
+        if name != "shared":
+            page = f"v_user/{name}_cover"
+            unhit = [point for point in sorted(points[page]) if points[page][point] == 0]
+            if not points[page]:
+                faults.append(f"no cover point of {page}")
+            elif unhit:
+                faults.append(f"{len(unhit)} cover points not hit: {' '.join(unhit)}")
+            text += f", cover points {len(points[page]) - len(unhit)} of {len(points[page])} hit"
+        print(f"  {name}: {text}: {'FAILED (' + '; '.join(faults) + ')' if faults else 'passed'}")
+        failed = failed or bool(faults)
+    if errors:
+        print(f"  {len(errors)} errors in the inputs, see above")
     print("COVERAGE FAILED" if failed else "COVERAGE PASSED")
     return 1 if failed else 0
 
