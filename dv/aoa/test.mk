@@ -10,6 +10,7 @@ aoa_model_TIMEOUT := 300
 # Top-level tests against the model
 tb_aoa_SRC := -f rtl/lh_aoa.f rtl/lh_pkg.sv dv/models/lh_aoa_dv_pkg.sv dv/models/lh_axi_mem.sv \
   dv/models/lh_apb_host.sv -Idv/aoa dv/aoa/tb_aoa.sv
+tb_aoa_SRC += dv/cover/lh_aoa_cover.sv
 
 AOA_TESTS := aoa_scene aoa_list1024 aoa_regs_queue aoa_mismatch aoa_stale aoa_errors aoa_abort aoa_reset
 TESTS += $(AOA_TESTS)
