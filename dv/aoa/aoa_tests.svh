@@ -41,6 +41,14 @@ function automatic int reads_done_at(longint unsigned addr);
   return count;
 endfunction
 
+function automatic int reads_at(longint unsigned addr);
+  int count = 0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    if (!u_mem.burst_write(i) && u_mem.burst_addr(i) == 40'(addr)) count++;
+  end
+  return count;
+endfunction
+
 function automatic int writes_at(longint unsigned addr);
   int count = 0;
   for (int i = 0; i < u_mem.num_bursts(); i++) begin
@@ -390,104 +398,290 @@ task automatic test_errors();
   end
 endtask
 
-// ABORT in each phase of a job with another job queued behind it, then a clean job
-task automatic test_abort();
+// Final header, registers and counters of a job that got an ABORT, with the
+// job queued behind it, which must never start. A job that had issued its
+// final header before the abort ends as the model has it.
+task automatic check_abort(string label, lh_aoa_scene scene, lh_aoa_scene queued, lh_aoa_model model,
+                           counters_t prior, bit must_abort);
+  counters_t after;
+  burst_t bursts[$];
+  written_t out;
+  written_t queued_out;
+  logic [31:0] flags;
+  logic [31:0] status;
+  int flagged = 0;
+
+  reg_read(REG_STATUS, status);
+  if (status != 32'h1) fail($sformatf("%s: STATUS %h", label, status));
+
+  model.run(scene.job, scene.image, scene.image);
+  collect(bursts);
+  gather(scene.job, bursts, out);
+  gather(queued.job, bursts, queued_out);
+  foreach (bursts[i]) begin
+    if (!bursts[i].done) fail($sformatf("%s: burst at %h never completed", label, bursts[i].addr));
+    if (!bursts[i].write && bursts[i].addr == queued.job.list)
+      fail($sformatf("%s: the queued job read its list", label));
+  end
+  if (queued_out.header_writes != 0 || queued_out.entry_writes != 0)
+    fail($sformatf("%s: the queued job wrote", label));
+
+  // Final header: entries written so far, and the words of the list header once read
+  flags = out.final_header[3];
+  if (out.header_writes < 1 || out.header_writes > 2)
+    fail($sformatf("%s: %0d header writes", label, out.header_writes));
+  if (out.header_writes == 2 && out.open_header != model.open_header)
+    fail($sformatf("%s: opening header\n  seen    %s\n  expected%s", label,
+                   header_text(out.open_header), header_text(model.open_header)));
+  for (int i = 0; i < out.entry_writes; i++) begin
+    if (!out.entries.exists(i)) fail($sformatf("%s: entries written out of order", label));
+    else if (out.entries[i] != model.entries[i])
+      fail($sformatf("%s: entry %0d differs from the model", label, i));
+    else if (model.entries[i][3][3:0] != 0) flagged++;
+  end
+  if (must_abort && !flags[1]) fail($sformatf("%s: final flags %h without ABORTED", label, flags));
+  if (flags[1]) begin
+    bit list_words_zero = 1'b1;
+    bit list_words_model = 1'b1;
+    if (!flags[0] || (flags & (F_AXI_ERROR | F_MISMATCH | F_STALE | F_FORMAT)) != 0)
+      fail($sformatf("%s: final flags %h", label, flags));
+    if (out.final_header[2] != 32'(out.entry_writes) || out.final_header[8] != 32'(flagged))
+      fail($sformatf("%s: final header counts %0d and %0d for %0d and %0d written", label,
+                     out.final_header[2], out.final_header[8], out.entry_writes, flagged));
+    if (out.final_header[0] != model.final_header[0] || out.final_header[4] != model.final_header[4])
+      fail($sformatf("%s: final header words 0 and 4", label));
+    foreach (out.final_header[w]) begin
+      if (!(w inside {1, 5, 6, 7, 12, 13})) continue;
+      if (out.final_header[w] != 0) list_words_zero = 1'b0;
+      if (out.final_header[w] != model.final_header[w]) list_words_model = 1'b0;
+    end
+    if (out.header_writes == 2 && !list_words_model)
+      fail($sformatf("%s: final header\n  seen    %s\n  expected%s", label,
+                     header_text(out.final_header), header_text(model.final_header)));
+    if (out.header_writes == 1 && !list_words_model && !list_words_zero)
+      fail($sformatf("%s: list header words of the final header neither read nor zero:%s", label,
+                     header_text(out.final_header)));
+    check_reg(REG_IRQ_STATUS, 32'h3, {label, ": IRQ_STATUS"});
+  end else if (out.final_header != model.final_header) begin
+    fail($sformatf("%s: final header\n  seen    %s\n  expected%s", label,
+                   header_text(out.final_header), header_text(model.final_header)));
+  end
+  check_reg(REG_LAST_FLAGS, flags, {label, ": LAST_FLAGS"});
+  read_counters(after);
+  if (after.jobs - prior.jobs != 1) fail($sformatf("%s: JOBS_DONE grew by %0d", label, after.jobs - prior.jobs));
+  if (after.entries - prior.entries != 32'(out.entry_writes))
+    fail($sformatf("%s: ENTRIES_DONE grew by %0d for %0d written", label, after.entries - prior.entries,
+                   out.entry_writes));
+  $display("%s: %0d header writes, %0d entries written, flags %h, checked", label, out.header_writes,
+           out.entry_writes, flags);
+  reg_write(REG_IRQ_STATUS, 32'h3);
+endtask
+
+// ABORT in one phase of a job with another job queued behind it, then a clean
+// job. The header phases run on fixed slow memory so that the abort lands
+// while those reads are out.
+task automatic abort_case(string phase, ref int slot);
   lh_aoa_model model = new();
+  lh_aoa_scene scene = small_scene(slot++, 24);
+  lh_aoa_scene queued = small_scene(slot++, 4);
+  lh_aoa_scene clean = small_scene(slot++, 5);
+  counters_t prior;
+  int lat_min = u_mem.lat_min;
+  int lat_max = u_mem.lat_max;
+
+  read_counters(prior);
+  load(scene);
+  load(queued);
+  clear_bursts();
+  if (phase == "header reads") u_mem.set_latency(150, 150);
+  if (phase == "second header read") u_mem.set_latency(60, 60);
+  write_job_registers(scene.job);
+  write_tables(scene.job);
+  push();
+  if (phase != "final header") begin
+    write_job_registers(queued.job);
+    push();
+  end
+  case (phase)
+    "header reads": `POLL(u_mem.num_bursts() >= 1)
+    "entries": `POLL(w_beats.size() >= 4 + 6)
+    "last entries": `POLL(w_beats.size() >= 4 + 21)
+    "second header read": `POLL(reads_at(scene.job.list) >= 2)
+    default: `POLL(writes_at(scene.job.result) >= 2)
+  endcase
+  reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  wait_idle({"abort in ", phase});
+  u_mem.set_latency(lat_min, lat_max);
+  check_abort({"abort in ", phase}, scene, queued, model, prior, phase != "final header");
+  run_job({"after abort in ", phase}, clean, model);
+endtask
+
+task automatic test_abort();
   string phases[$] = '{"header reads", "entries", "last entries", "final header"};
   int slot = 0;
-  foreach (phases[k]) begin
-    lh_aoa_scene scene = small_scene(slot++, 24);
-    lh_aoa_scene queued = small_scene(slot++, 4);
-    lh_aoa_scene clean = small_scene(slot++, 5);
-    counters_t prior;
-    counters_t after;
-    burst_t bursts[$];
+  foreach (phases[k]) abort_case(phases[k], slot);
+endtask
+
+// ABORT in the second header read, with no job running, and swept across the
+// end of one job and the start of the next. For the sweep the final header's
+// response of the first job is held until the abort write is under way, and
+// the abort then lands a cycle later at each step: while the first job still
+// runs, as it ends, as the queued job starts, or in that job's header reads.
+task automatic test_abort_phases();
+  lh_aoa_model model = new();
+  lh_aoa_scene clean;
+  counters_t prior;
+  counters_t after;
+  burst_t bursts[$];
+  logic [31:0] status;
+  int slot = 0;
+  int started = 0;
+
+  abort_case("second header read", slot);
+
+  // No job running
+  read_counters(prior);
+  clear_bursts();
+  reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  repeat (50) @(posedge clk);
+  check_reg(REG_STATUS, 32'h1, "abort while idle: STATUS");
+  check_reg(REG_IRQ_STATUS, 32'h0, "abort while idle: IRQ_STATUS");
+  read_counters(after);
+  if (after.jobs != prior.jobs) fail("abort while idle: JOBS_DONE grew");
+  if (u_mem.num_bursts() != 0) fail($sformatf("abort while idle: %0d bursts", u_mem.num_bursts()));
+  clean = small_scene(slot++, 5);
+  run_job("after abort while idle", clean, model);
+
+  // Across a job's end and the next job's start
+  u_mem.set_latency(40, 40);
+  for (int delay = 0; delay < 12; delay++) begin
+    lh_aoa_scene first = small_scene(slot++, 2);
+    lh_aoa_scene second = small_scene(slot++, 3);
+    lh_aoa_model second_model = new();
     written_t out;
-    written_t queued_out;
-    logic [31:0] flags;
-    logic [31:0] status;
-    int flagged = 0;
+    string label = $sformatf("abort %0d cycles after the release", delay);
+    logic [31:0] expected_flags;
 
     read_counters(prior);
-    load(scene);
-    load(queued);
+    load(first);
+    load(second);
     clear_bursts();
-    write_job_registers(scene.job);
-    write_tables(scene.job);
+    write_job_registers(first.job);
+    write_tables(first.job);
     push();
-    if (phases[k] != "final header") begin
-      write_job_registers(queued.job);
-      push();
-    end
-    case (phases[k])
-      "header reads": `POLL(u_mem.num_bursts() >= 1)
-      "entries": `POLL(w_beats.size() >= 4 + 6)
-      "last entries": `POLL(w_beats.size() >= 4 + 21)
-      default: `POLL(writes_at(scene.job.result) >= 2)
-    endcase
-    reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
-    wait_idle({"abort in ", phases[k]});
-    reg_read(REG_STATUS, status);
-    if (status != 32'h1) fail($sformatf("abort in %s: STATUS %h", phases[k], status));
+    write_job_registers(second.job);
+    push();
+    `POLL(writes_done_at(first.job.result) >= 1)
+    u_mem.add_hold_range(first.job.result, first.job.result + 64);
+    `POLL(writes_at(first.job.result) >= 2)
+    repeat (60) @(posedge clk);
+    fork
+      begin
+        repeat (delay) @(posedge clk);
+        reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+      end
+      u_mem.clear_hold_ranges();
+    join
+    wait_idle(label);
 
-    model.run(scene.job, scene.image, scene.image);
+    // The first job ran to its end
+    model.run(first.job, first.image, first.image);
+    check_job({label, ", first job"}, first, model, prior, 0, 0);
+    expected_flags = model.final_header[3];
+
+    // The second job either never started or wrote its final header alone
+    second_model.run(second.job, second.image, second.image);
     collect(bursts);
-    gather(scene.job, bursts, out);
-    gather(queued.job, bursts, queued_out);
-    foreach (bursts[i]) begin
-      if (!bursts[i].done) fail($sformatf("abort in %s: burst at %h never completed", phases[k], bursts[i].addr));
-      if (!bursts[i].write && bursts[i].addr == queued.job.list)
-        fail($sformatf("abort in %s: the queued job read its list", phases[k]));
-    end
-    if (queued_out.header_writes != 0 || queued_out.entry_writes != 0)
-      fail($sformatf("abort in %s: the queued job wrote", phases[k]));
-
-    // Final header: entries written so far, and the words of the list header once read
-    flags = out.final_header[3];
-    if (out.header_writes < 1 || out.header_writes > 2)
-      fail($sformatf("abort in %s: %0d header writes", phases[k], out.header_writes));
-    if (out.header_writes == 2 && out.open_header != model.open_header)
-      fail($sformatf("abort in %s: opening header\n  seen    %s\n  expected%s", phases[k],
-                     header_text(out.open_header), header_text(model.open_header)));
-    for (int i = 0; i < out.entry_writes; i++) begin
-      if (!out.entries.exists(i)) fail($sformatf("abort in %s: entries written out of order", phases[k]));
-      else if (out.entries[i] != model.entries[i])
-        fail($sformatf("abort in %s: entry %0d differs from the model", phases[k], i));
-      else if (model.entries[i][3][3:0] != 0) flagged++;
-    end
-    if (phases[k] != "final header" && !flags[1])
-      fail($sformatf("abort in %s: final flags %h without ABORTED", phases[k], flags));
-    if (flags[1]) begin
-      if (!flags[0] || (flags & (F_AXI_ERROR | F_MISMATCH | F_STALE | F_FORMAT)) != 0)
-        fail($sformatf("abort in %s: final flags %h", phases[k], flags));
-      if (out.final_header[2] != 32'(out.entry_writes) || out.final_header[8] != 32'(flagged))
-        fail($sformatf("abort in %s: final header counts %0d and %0d for %0d and %0d written", phases[k],
-                       out.final_header[2], out.final_header[8], out.entry_writes, flagged));
-      if (out.final_header[0] != model.final_header[0] || out.final_header[4] != model.final_header[4])
-        fail($sformatf("abort in %s: final header words 0 and 4", phases[k]));
-      if (out.header_writes == 2) begin
-        foreach (out.final_header[w]) begin
-          if (w inside {1, 5, 6, 7, 12, 13} && out.final_header[w] != model.final_header[w])
-            fail($sformatf("abort in %s: final header word %0d is %h, expected %h", phases[k], w,
-                           out.final_header[w], model.final_header[w]));
+    gather(second.job, bursts, out);
+    if (out.header_writes != 0 || out.entry_writes != 0) begin
+      bit list_words_zero = 1'b1;
+      bit list_words_model = 1'b1;
+      bit other_words_zero = 1'b1;
+      started++;
+      if (out.header_writes != 1 || out.entry_writes != 0)
+        fail($sformatf("%s: the second job wrote %0d headers and %0d entries", label, out.header_writes,
+                       out.entry_writes));
+      foreach (out.final_header[w]) begin
+        if (w inside {1, 5, 6, 7, 12, 13}) begin
+          if (out.final_header[w] != 0) list_words_zero = 1'b0;
+          if (out.final_header[w] != second_model.final_header[w]) list_words_model = 1'b0;
+        end else if (!(w inside {0, 3, 4}) && out.final_header[w] != 0) begin
+          other_words_zero = 1'b0;
         end
       end
-      check_reg(REG_IRQ_STATUS, 32'h3, {"abort in ", phases[k], ": IRQ_STATUS"});
-    end else if (out.final_header != model.final_header) begin
-      fail($sformatf("abort in %s: final header\n  seen    %s\n  expected%s", phases[k],
-                     header_text(out.final_header), header_text(model.final_header)));
+      if (out.final_header[0] != second_model.final_header[0] ||
+          out.final_header[4] != second_model.final_header[4] || !other_words_zero ||
+          !(list_words_zero || list_words_model) ||
+          (out.final_header[3] & ~F_HEADERS_ONLY) != (F_VALID | F_ABORTED))
+        fail($sformatf("%s: final header of the second job:%s", label, header_text(out.final_header)));
+      expected_flags = out.final_header[3];
+    end else begin
+      foreach (bursts[i]) begin
+        if (!bursts[i].write && bursts[i].addr == second.job.list)
+          fail($sformatf("%s: the second job read its list but wrote nothing", label));
+      end
     end
-    check_reg(REG_LAST_FLAGS, flags, {"abort in ", phases[k], ": LAST_FLAGS"});
+    reg_read(REG_STATUS, status);
+    if (status != 32'h1) fail($sformatf("%s: STATUS %h", label, status));
+    check_reg(REG_LAST_FLAGS, expected_flags, {label, ": LAST_FLAGS"});
     read_counters(after);
-    if (after.jobs - prior.jobs != 1) fail($sformatf("abort in %s: JOBS_DONE grew by %0d", phases[k], after.jobs - prior.jobs));
-    if (after.entries - prior.entries != 32'(out.entry_writes))
-      fail($sformatf("abort in %s: ENTRIES_DONE grew by %0d for %0d written", phases[k],
-                     after.entries - prior.entries, out.entry_writes));
-    $display("abort in %s: %0d entries written, flags %h, checked", phases[k], out.entry_writes, flags);
+    if (after.jobs - prior.jobs != 32'(1 + (out.header_writes != 0)))
+      fail($sformatf("%s: JOBS_DONE grew by %0d", label, after.jobs - prior.jobs));
+    if (after.entries - prior.entries != 32'(model.final_header[2]))
+      fail($sformatf("%s: ENTRIES_DONE grew by %0d for %0d", label, after.entries - prior.entries,
+                     model.final_header[2]));
+    if (after.axi_errors != prior.axi_errors) fail($sformatf("%s: AXI_ERRORS grew", label));
+    $display("%s: second job %s, checked", label, (out.header_writes != 0) ? "aborted" : "never started");
     reg_write(REG_IRQ_STATUS, 32'h3);
-
-    run_job({"after abort in ", phases[k]}, clean, model);
   end
+  if (started == 0 || started == 12) fail($sformatf("the sweep started the second job %0d times of 12", started));
+  u_mem.set_latency(2, 20);
+  clean = small_scene(slot++, 5);
+  run_job("after the sweep", clean, model);
+endtask
+
+// Fit corners: column 0 alone is flat along u, row 0 alone along v, and
+// element 0 alone along both, with every grid point tied. Only index 0 of
+// the twiddle table is exact, so another column, row or element alone is
+// close to flat but not flat. No noise, and DECERR on an element read and an
+// entry write.
+task automatic test_fit_axes();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene = new_scene(0, 256);
+  lh_aoa_scene clean = small_scene(1, 5);
+  logic [31:0] word0;
+  longint unsigned addr;
+
+  scene.noise_sigma = 0.0;
+  scene.add_target(0.4, -0.3, 700.0, 4'hF, 4'b0001);
+  scene.add_target(-0.55, 0.2, 700.0, 4'hF, 4'b0100);
+  scene.add_target(0.4, -0.3, 700.0, 4'b0001, 4'hF);
+  scene.add_target(0.1, 0.65, 700.0, 4'b0010, 4'hF);
+  scene.add_target(0.25, 0.25, 900.0, 4'b0001, 4'b0001);
+  scene.add_target(-0.7, 0.5, 900.0, 4'b1000, 4'b0010);
+  scene.add_target(0.3, 0.3);
+  scene.add_target(-0.2, 0.8);
+  scene.write_headers();
+
+  clear_errors(model);
+  word0 = scene.position(7);
+  addr = lh_aoa_model::element_addr(scene.job, 9, int'(word0[15:0]), int'(word0[31:16]), scene.m);
+  u_mem.add_error_range(addr & ~64'hF, (addr & ~64'hF) + 16, 2'b11, 1'b0, 1'b1);
+  model.add_read_error(addr & ~64'hF, (addr & ~64'hF) + 16);
+  u_mem.add_error_range(scene.job.result + 64 + 16 * 6, scene.job.result + 64 + 16 * 7, 2'b11, 1'b1, 1'b0);
+  run_job("fit axes", scene, model, null, 0, 1);
+  clear_errors(model);
+
+  // A flat axis gives a zero offset
+  for (int i = 0; i < 6; i++) begin
+    logic [15:0] u = model.entries[i][1][15:0];
+    logic [15:0] v = model.entries[i][1][31:16];
+    bit flat_u = (i == 0 || i == 4);
+    bit flat_v = (i == 2 || i == 4);
+    if (flat_u && u[11:0] != 12'h000) fail($sformatf("fit axes: entry %0d u %h off the grid", i, u));
+    if (flat_v && v[11:0] != 12'h000) fail($sformatf("fit axes: entry %0d v %h off the grid", i, v));
+  end
+  run_job("after fit axes", clean, model);
 endtask
 
 // Reset in mid-job with the memory reset with it, an APB access in the first
@@ -534,6 +728,8 @@ task automatic run_test(string name);
     "aoa_errors": test_errors();
     "aoa_abort": test_abort();
     "aoa_reset": test_reset();
+    "aoa_abort_phases": test_abort_phases();
+    "aoa_fit_axes": test_fit_axes();
     default: fail({"unknown test ", name});
   endcase
 endtask

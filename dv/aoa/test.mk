@@ -12,7 +12,8 @@ tb_aoa_SRC := -f rtl/lh_aoa.f rtl/lh_pkg.sv dv/models/lh_aoa_dv_pkg.sv dv/models
   dv/models/lh_apb_host.sv -Idv/aoa dv/aoa/tb_aoa.sv
 tb_aoa_SRC += dv/cover/lh_aoa_cover.sv
 
-AOA_TESTS := aoa_scene aoa_list1024 aoa_regs_queue aoa_mismatch aoa_stale aoa_errors aoa_abort aoa_reset
+AOA_TESTS := aoa_scene aoa_list1024 aoa_regs_queue aoa_mismatch aoa_stale aoa_errors aoa_abort aoa_reset \
+  aoa_abort_phases aoa_fit_axes
 TESTS += $(AOA_TESTS)
 $(foreach t,$(AOA_TESTS),$(eval $(t)_TOP := tb_aoa)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
 

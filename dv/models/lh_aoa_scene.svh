@@ -89,15 +89,17 @@ class lh_aoa_scene;
     return {16'(doppler), 16'(row)};
   endfunction
 
-  // One target at (u, v) in the cell of the next entry, with noise
-  function void add_target(real u, real v, real amp = -1.0, int row_mask = 4'hF);
+  // One target at (u, v) in the cell of the next entry, with noise. Elements
+  // outside the row and column masks get noise only.
+  function void add_target(real u, real v, real amp = -1.0, int row_mask = 4'hF,
+                           int col_mask = 4'hF);
     logic [31:0] word0 = position(count);
     if (amp < 0.0) amp = amplitude;
     for (int e = 0; e < 16; e++) begin
       int row_m = e / 4;
       int col_n = e % 4;
       real phase = PI * (col_n * u + row_m * v);
-      real level = row_mask[row_m] ? amp : 0.0;
+      real level = (row_mask[row_m] && col_mask[col_n]) ? amp : 0.0;
       real re = level * $cos(phase) + noise_sigma * gauss();
       real im = level * $sin(phase) + noise_sigma * gauss();
 
