@@ -189,7 +189,8 @@ coverage:
 
 coverage-report:
 	@rm -rf $(COV_DIR) && mkdir -p $(COV_DIR)
-	@data="$$(ls $(BUILD)/results/*.dat 2>/dev/null)"; \
+	@data="$$(ls $(BUILD)/results/*.dat 2>/dev/null | \
+	    grep -v -F -f <(awk '!/^#/ && NF {print "/" $$1 ".dat"}' dv/known_fails.txt))"; \
 	  [ -n "$$data" ] || { echo "coverage: no coverage data in $(BUILD)/results"; exit 1; }; \
 	  $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 && \
 	  $(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat >> $(COV_DIR)/merge.log 2>&1 && \

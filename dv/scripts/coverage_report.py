@@ -245,8 +245,9 @@ def main():
     parser.add_argument("--known-fails", help="listed failing tests, whose runs stop before writing data")
     args = parser.parse_args()
 
-    # A failing test stops before its data is written. One that is listed as
-    # a known failure is named here and left out, any other is an error.
+    # A listed failing test is named here and left out, with or without data,
+    # because its checks did not all pass. A missing file of any other test is
+    # an error.
     listed = set()
     if args.known_fails and os.path.isfile(args.known_fails):
         with open(args.known_fails) as handle:
@@ -254,8 +255,8 @@ def main():
     tests = []
     for path in args.tests:
         name = os.path.splitext(os.path.basename(path))[0]
-        if name in listed and not os.path.isfile(path):
-            print(f"not counted: {name} (listed failure, no coverage data)")
+        if name in listed:
+            print(f"not counted: {name} (listed failure)")
         else:
             tests.append(path)
 
