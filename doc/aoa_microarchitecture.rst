@@ -287,3 +287,78 @@ outstanding. Its word 2 is the number of entries issued, which after an
 abort is the number whose burst had started.
 An abort that arrives once the final header has been issued is ignored, so
 ``LAST_FLAGS`` always matches the header in memory.
+
+Test plan
+---------
+
+The cover points of the estimator are in ``dv/cover/lh_aoa_cover.sv``, which
+is bound into ``lh_aoa`` in the top-level testbench, and ``make coverage``
+fails unless every one of them is hit. Results and errors are taken at the
+ports. The cover module tells the kind of each burst from its address
+against the running job: the list header, a channel map header, a list entry
+or else an element for reads, and the result header or else an entry for
+writes. A header read after the first five of a job is the second read, and
+a header write whose first beat has ``VALID`` set is the final header. The
+specification gives SLVERR and DECERR the same outcome on every kind of
+access, so each error point counts either response. The tests use SLVERR,
+and ``aoa_fit_axes`` also uses DECERR on an element read and an entry write.
+Only the abort phases, the fit, the maximum and the queue are taken from
+inside the units.
+
+For the abort points we split a job by its records into these phases:
+
+==================  ==========================================================
+Phase               Abort pulse
+==================  ==========================================================
+job start           the ``ABORT`` write meets the cycle a job leaves the queue
+                    or its ``job_start``, so the pulse waits
+header reads        fetch has not yet sent the check record
+entries             check record sent, last element not yet returned
+second header read  the five headers are being read again
+results             end record sent, final header not yet issued
+final header        final header issued, so the abort is ignored
+==================  ==========================================================
+
+``ABORT`` with no job running or queued sends no pulse at all and has a
+point of its own.
+
+==============================  ==============================================  ======================
+Point                           Event                                           Tests
+==============================  ==============================================  ======================
+``c_flag_valid``                final header with ``VALID``                     every test
+``c_flag_aborted``              final header with ``ABORTED``                   ``aoa_abort``
+``c_flag_axi_error``            final header with ``AXI_ERROR``                 ``aoa_errors``
+``c_flag_headers_only``         final header with ``HEADERS_ONLY``              ``aoa_mismatch``
+``c_flag_overflow``             final header with ``OVERFLOW``                  ``aoa_errors``
+``c_flag_mismatch``             final header with ``MISMATCH``                  ``aoa_mismatch``
+``c_flag_stale``                final header with ``STALE``                     ``aoa_stale``
+``c_flag_format``               final header with ``FORMAT``                    ``aoa_errors``
+``c_flag_list_axi_error``       final header with ``LIST_AXI_ERROR``            ``aoa_mismatch``
+``c_flag_list_overflow``        final header with ``LIST_OVERFLOW``             ``aoa_mismatch``
+``c_error_list_header_read``    error response on a list header read            ``aoa_errors``
+``c_error_map_header_read``     error response on a channel map header read     ``aoa_errors``
+``c_error_entry_read``          error response on a list entry read             ``aoa_errors``
+``c_error_element_read``        error response on an element read               ``aoa_errors``
+``c_error_header_reread``       error response on the second header read        ``aoa_errors``
+``c_error_entry_write``         error response on a result entry write          ``aoa_errors``
+``c_error_open_header_write``   error response on the opening header write      ``aoa_errors``
+``c_error_final_header_write``  error response on the final header write        ``aoa_errors``
+``c_queue_full``                ``PUSH`` with two jobs queued                   ``aoa_regs_queue``
+``c_abort_idle``                ``ABORT`` with no job running or queued         ``aoa_abort_phases``
+``c_abort_job_start``           abort in the job start phase                    ``aoa_abort_phases``
+``c_abort_header_reads``        abort in the header reads                       ``aoa_abort``
+``c_abort_entries``             abort in the entries                            ``aoa_abort``
+``c_abort_header_reread``       abort in the second header read                 ``aoa_abort_phases``
+``c_abort_results``             abort in the results                            ``aoa_abort``
+``c_abort_final_header``        abort after the final header is issued          ``aoa_abort``
+``c_fit_zero_u``                zero fit denominator on u alone                 ``aoa_fit_axes``
+``c_fit_zero_v``                zero fit denominator on v alone                 ``aoa_scene``
+``c_fit_zero_both``             zero fit denominator on both axes               ``aoa_errors``
+``c_max_tie``                   a later grid point equal to a non-zero maximum  ``aoa_fit_axes``
+``c_entry_invisible``           ``INVISIBLE`` on an entry with a good element   ``aoa_scene``
+==============================  ==============================================  ======================
+
+Entries that read no element pass the peak unit as zero beams, so they are
+left out of the fit and tie points, and the tie point needs a non-zero
+maximum. A cell whose elements all failed is left out of the invisible point,
+because its direction is ``(-1, -1)`` by rule.

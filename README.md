@@ -94,8 +94,8 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | Header checks (magic, flags, time stamp, M, RANGE_START) giving MISMATCH with headers only | `aoa_mismatch`, `aoa_fetch_header_checks` |
 | Second header read after the last element, STALE on a rewritten map | `aoa_stale`, `aoa_fetch_stale` |
 | Error responses on header, entry, element, result and header writes, each followed by a clean job; out-of-range entries | `aoa_errors`, `aoa_fetch_entry_checks`, `aoa_wr_errors` |
-| Beamscan, maximum with the lowest-index tie rule, fit, visibility flag, bit for bit against the model | `aoa_scene`, `aoa_model`, `aoa_dsp_*` |
-| ABORT in each phase, reset in mid-job | `aoa_abort`, `aoa_reset` |
+| Beamscan, maximum with the lowest-index tie rule, fit, visibility flag, bit for bit against the model | `aoa_scene`, `aoa_model`, `aoa_fit_axes`, `aoa_dsp_*` |
+| ABORT in each phase, reset in mid-job | `aoa_abort`, `aoa_abort_phases` (failing, see the known issues), `aoa_reset` |
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -103,10 +103,10 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | Results against the transaction-level model | every word equal | equal on every entry and header word of the suite | `make test` |
 | Model against a double-precision NumPy beamscan | within the bounds of `dv/scripts/check_aoa.py` | pass on 582 and 422 cells | `make run-aoa_model`, `make run-aoa_scene` |
 
-The closure of the estimator (its coverage figure and cover points, proofs,
-mutation rows, synthesis, layout and gate-level runs) and the chain test of
-four Lhotse-ISAC blocks feeding it have not been run yet (see the known
-issues).
+The estimator's coverage and cover points have been measured on its own
+tests (below). Its proofs, mutation rows, synthesis, layout and gate-level
+runs and the chain test of four Lhotse-ISAC blocks feeding it have not been
+run yet (see the known issues).
 
 ## Running
 
@@ -131,7 +131,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
 | `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, in `dv/formal/` |
-| `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` (`make coverage-report` reads the data of an earlier `make test`) |
+| `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC and the estimator) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
 | `make pnr` | layout of the units within 40,000 cells (`LH_UNIT=<unit or list>`), then `syn/pnr_check.py` on the flow's reports, by hand (40 to 50 minutes a small unit) |
@@ -194,9 +194,10 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests, both blocks | every test passes | 206 of 206 in the last CI run; `top_zero_scale_blank_chan`, added after it, fails and is listed (see the known issues) | `make test` |
-| Line and branch coverage of `rtl/`, less listed exclusions | at least 90% each | lines 6,382 of 6,390 (99.9%), branches 3,998 of 4,011 (99.7%), of which the estimator 2,129 of 2,137 and 1,517 of 1,526 | `make coverage` (in CI as `make coverage-report` after `make test`) |
-| Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
+| Unit and top-level tests, both blocks | every test passes | 206 of 206 in the last CI run; of the tests added after it, `top_zero_scale_blank_chan` and `aoa_abort_phases` fail and are listed (see the known issues), and `aoa_fit_axes` passes (`make run-aoa_fit_axes`) | `make test` |
+| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC not yet measured on its own (the last CI run gave `rtl/` as a whole lines 6,382 of 6,390 and branches 3,998 of 4,011); the estimator lines 2,103 of 2,112 (99.6%) and branches 1,500 of 1,510 (99.3%), the shared wrappers 23 of 23 and 14 of 14, on the estimator's tests alone | `make coverage` (in CI as `make coverage-report` after `make test`); the estimator's figures by `make coverage-report TESTS="<tb_aoa and estimator unit tests>"` |
+| Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 in the last CI run | `make coverage` |
+| Cover points of the estimator's test plan | every point hit | 28 of 31; the other three are hit only by the failing `aoa_abort_phases`, whose data is not counted | `make coverage-report TESTS="<tb_aoa and estimator unit tests>"` |
 | Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
 | Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
