@@ -404,7 +404,9 @@ def main():
                 faults.append(f"lines {percent(line_hit, line_total):.1f}% below {args.target:.0f}%")
             if percent(branch_hit, branch_total) < args.target:
                 faults.append(f"branches {percent(branch_hit, branch_total):.1f}% below {args.target:.0f}%")
-        text = f"lines {percent(line_hit, line_total):.1f}%, branches {percent(branch_hit, branch_total):.1f}%"
+        text = f"lines {line_hit} of {line_total}, branches {branch_hit} of {branch_total}"
+        if line_total and branch_total:
+            text += f" ({percent(line_hit, line_total):.1f}%, {percent(branch_hit, branch_total):.1f}%)"
         if name != "shared":
             page = f"v_user/{name}_cover"
             unhit = [point for point in sorted(points[page]) if points[page][point] == 0]
