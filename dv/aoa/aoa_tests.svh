@@ -524,9 +524,10 @@ endtask
 
 // ABORT in the second header read, with no job running, and swept across the
 // end of one job and the start of the next. For the sweep the final header's
-// response of the first job is held until the abort write is under way, and
-// the abort then lands a cycle later at each step: while the first job still
-// runs, as it ends, as the queued job starts, or in that job's header reads.
+// response of the first job is held, and the abort write starts from six
+// cycles ahead of its release to five cycles after it, a cycle later at each
+// step. The abort then lands while the first job still runs, as it ends, as
+// the queued job starts, or in that job's header reads.
 task automatic test_abort_phases();
   lh_aoa_model model = new();
   lh_aoa_scene clean;
@@ -559,7 +560,7 @@ task automatic test_abort_phases();
     lh_aoa_scene second = small_scene(slot++, 3);
     lh_aoa_model second_model = new();
     written_t out;
-    string label = $sformatf("abort %0d cycles after the release", delay);
+    string label = $sformatf("abort step %0d", delay);
     logic [31:0] expected_flags;
 
     read_counters(prior);
@@ -577,10 +578,13 @@ task automatic test_abort_phases();
     repeat (60) @(posedge clk);
     fork
       begin
-        repeat (delay) @(posedge clk);
+        repeat ((delay > 6) ? delay - 6 : 0) @(posedge clk);
         reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
       end
-      u_mem.clear_hold_ranges();
+      begin
+        repeat ((delay < 6) ? 6 - delay : 0) @(posedge clk);
+        u_mem.clear_hold_ranges();
+      end
     join
     wait_idle(label);
 

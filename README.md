@@ -95,7 +95,7 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | Second header read after the last element, STALE on a rewritten map | `aoa_stale`, `aoa_fetch_stale` |
 | Error responses on header, entry, element, result and header writes, each followed by a clean job; out-of-range entries | `aoa_errors`, `aoa_fetch_entry_checks`, `aoa_wr_errors` |
 | Beamscan, maximum with the lowest-index tie rule, fit, visibility flag, bit for bit against the model | `aoa_scene`, `aoa_model`, `aoa_fit_axes`, `aoa_dsp_*` |
-| ABORT in each phase, reset in mid-job | `aoa_abort`, `aoa_abort_phases` (failing, see the known issues), `aoa_reset` |
+| ABORT in each phase, reset in mid-job | `aoa_abort`, `aoa_abort_phases`, `aoa_reset` |
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -194,10 +194,10 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests, both blocks | every test passes | 206 of 206 in the last CI run; of the tests added after it, `top_zero_scale_blank_chan` and `aoa_abort_phases` fail and are listed (see the known issues), and `aoa_fit_axes` passes (`make run-aoa_fit_axes`) | `make test` |
+| Unit and top-level tests, both blocks | every test passes | 206 of 206 in the last CI run; of the tests added after it, `top_zero_scale_blank_chan` fails and is listed (see the known issues), and `aoa_abort_phases` and `aoa_fit_axes` pass (`make run-aoa_abort_phases`, `make run-aoa_fit_axes`) | `make test` |
 | Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC not yet measured on its own (the last CI run gave `rtl/` as a whole lines 6,382 of 6,390 and branches 3,998 of 4,011); the estimator lines 2,103 of 2,112 (99.6%) and branches 1,500 of 1,510 (99.3%), the shared wrappers 23 of 23 and 14 of 14, on the estimator's tests alone | `make coverage` (in CI as `make coverage-report` after `make test`); the estimator's figures by `make coverage-report TESTS="<tb_aoa and estimator unit tests>"` |
 | Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 in the last CI run | `make coverage` |
-| Cover points of the estimator's test plan | every point hit | 28 of 31; the other three are hit only by the failing `aoa_abort_phases`, whose data is not counted | `make coverage-report TESTS="<tb_aoa and estimator unit tests>"` |
+| Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage-report TESTS="<tb_aoa and estimator unit tests>"` |
 | Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
 | Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
