@@ -335,7 +335,8 @@ Proof                    Property                                       Size    
 ``aoa_wr_progress``,     The bounds in the next table                   as above                    unbounded
 ``aoa_ctrl_progress``
 ``aoa_fetch_progress``   The bounds in the next table                   as above                    unbounded,
-                                                                                                    undecided
+                                                                                                    k-induction,
+                                                                                                    depth 8
 =======================  =============================================  ==========================  ==========
 
 The progress proofs bound each step that the unit takes on its own, counted
@@ -393,6 +394,33 @@ reaches as the initial state, and ABC simplifies the model (``scorr``,
 starts free, so ``scorr`` finds almost nothing to merge and ``pdr`` takes
 several times longer.
 
+``aoa_fetch_progress`` is proved by k-induction instead (``smtbmc yices``,
+depth 8), because ``pdr`` did not converge on the fetch unit. The induction
+step only closes with lemmas, which the fetch harness asserts next to the
+checker's properties. They are assertions like any other, so a lemma that
+does not hold fails the proof. The lemmas tie the unit to the checker and
+the slave model:
+
+* ``bursts_r`` equals the read-tag FIFO count plus the AR and request
+  registers, and the read-tag count equals the checker's open bursts plus a
+  last beat in the return register.
+* Each open burst has the same kind (header, entry or element) in the
+  checker, the slave and the read-tag FIFO, and the slave's beat counter is
+  within the burst length.
+* Every FIFO keeps ``wr_ptr_r`` equal to ``rd_ptr_r + count_r`` modulo its
+  depth.
+* The state, the abort flags and the check and end records agree with the
+  checker's view of the job, and a new job starts with every FIFO empty.
+* Header beats, entry reads and element reads are counted twice (issued by
+  the unit, seen by the checker) and the counts match, including the
+  reservations ``entry_res_r`` and ``elem_res_r`` and the elements that the
+  entry tags still owe.
+* The next entry address of the checker lies between the list start and
+  ``entry_addr_r``.
+
+Most lemmas are relaxed after an abort, where the unit drops a request that
+has not reached AR and flushes its FIFOs, one entry per cycle.
+
 A run of ``make formal`` with three jobs, on a machine shared with other
 builds (load about 20 on 8 cores), gave these times:
 
@@ -404,13 +432,16 @@ Proof                    Status      Time
 ``aoa_ctrl_queue``       PASS        106 s
 ``aoa_ctrl_progress``    PASS        21 s
 ``aoa_fetch_pairing``    TIMEOUT     111 s
-``aoa_fetch_progress``   TIMEOUT     111 s
+``aoa_fetch_progress``   PASS        21 s
 =======================  ==========  ======
 
 An earlier run of the same four passing proofs on the same machine took
-51 s, 77 s, 69 s and 10 s, so the times vary with the load.
+51 s, 77 s, 69 s and 10 s, so the times vary with the load. The time of
+``aoa_fetch_progress`` is from ``make build/formal/aoa_fetch_progress.result``
+on its own (load about 13, a repeat took 34 s), after the proof moved to k-induction. Its
+timeout is 120 s.
 
-The two fetch proofs do not converge within their own timeout of 110 s,
-which keeps them from holding up CI, so ``make formal`` reports them as
-undecided and they are listed as known failures. Their checkers still run
-in every simulation of the unit and of ``lh_aoa``.
+``aoa_fetch_pairing`` does not converge within its own timeout of 110 s,
+which keeps it from holding up CI, so ``make formal`` reports it as
+undecided and it is listed as a known failure. Its checker still runs in
+every simulation of the unit and of ``lh_aoa``.

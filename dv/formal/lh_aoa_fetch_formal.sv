@@ -267,6 +267,248 @@ module lh_aoa_fetch_formal
   end
 `endif
 
+`ifdef FORMAL
+  // Induction lemmas. They tie the unit's FIFOs and counters to the
+  // checker and the slave so that k-induction needs no deep unrolling.
+  localparam int STATE_IDLE = 0;
+  localparam int STATE_HDR = 1;
+  localparam int STATE_CHECK = 2;
+  localparam int STATE_RUN = 3;
+  localparam int STATE_HDR2 = 4;
+  localparam int STATE_DRAIN = 5;
+  localparam int STATE_END = 6;
+  localparam int KIND_HDR = 0;
+  localparam int KIND_ENTRY = 1;
+  localparam int KIND_ELEM = 2;
+
+  int state;
+  int return_last;
+  int open_elements;
+  int open_entries;
+  int open_header_beats;
+  int pending_headers;
+  int pending_entries;
+  int pending_elements;
+  int queued_elements;
+  int tag_elements;
+  lh_aoa_tag_t tag_entry;
+  logic slot_kinds_match;
+  logic slot_lengths_match;
+
+  always_comb begin
+    state = int'(u_dut.state_r);
+    return_last = int'(u_dut.r_valid_q && u_dut.r_last_q);
+    open_elements = 0;
+    open_entries = 0;
+    open_header_beats = 0;
+    slot_kinds_match = 1'b1;
+    slot_lengths_match = 1'b1;
+    for (int slot = 0; slot < MAX_OUTSTANDING; slot++) begin
+      if (slot < int'(open_r)) begin
+        if (u_props.open_kind_r[slot] == 2'(KIND_ELEM)) open_elements++;
+        if (u_props.open_kind_r[slot] == 2'(KIND_ENTRY)) open_entries++;
+        if (u_props.open_kind_r[slot] == 2'(KIND_HDR))
+          open_header_beats += HDR_BEATS - (slot == 0 ? int'(beat_r) : 0);
+        if (2'(u_props.open_kind_r[slot]) != u_dut.u_read_tags.store_r[
+            1'(u_dut.u_read_tags.rd_ptr_r + 1'(slot + return_last))][3:2])
+          slot_kinds_match = 1'b0;
+        if (u_props.open_kind_r[slot] == 2'd3 || open_kind_r[slot] == burst_e'(2'd3))
+          slot_kinds_match = 1'b0;
+        if ((u_props.open_kind_r[slot] == 2'(KIND_HDR)) != (open_kind_r[slot] != BURST_DATA))
+          slot_kinds_match = 1'b0;
+        if (open_len_r[slot] != (open_kind_r[slot] != BURST_DATA ? AXI_LEN_W'(HDR_BEATS - 1) : '0))
+          slot_lengths_match = 1'b0;
+      end
+    end
+    pending_headers  = 0;
+    pending_entries  = 0;
+    pending_elements = 0;
+    if (u_dut.req_valid_r) begin
+      if (u_dut.req_r.kind == 2'(KIND_HDR)) pending_headers++;
+      if (u_dut.req_r.kind == 2'(KIND_ENTRY)) pending_entries++;
+      if (u_dut.req_r.kind == 2'(KIND_ELEM)) pending_elements++;
+    end
+    if (u_dut.ar_valid_r) begin
+      if (u_dut.ar_tag_r.kind == 2'(KIND_HDR)) pending_headers++;
+      if (u_dut.ar_tag_r.kind == 2'(KIND_ENTRY)) pending_entries++;
+      if (u_dut.ar_tag_r.kind == 2'(KIND_ELEM)) pending_elements++;
+    end
+    queued_elements = int'(u_dut.elem_count) + int'(u_dut.r_elem) +
+        int'(u_dut.elem_valid_r && !u_dut.elem_r.tag.skip);
+    tag_elements = 0;
+    tag_entry = '0;
+    for (int slot = 0; slot < 4; slot++) begin
+      tag_entry = u_dut.u_tags.store_r[2'(u_dut.u_tags.rd_ptr_r+2'(slot))];
+      if (slot < int'(u_dut.tag_count) && !tag_entry.skip)
+        tag_elements += NUM_ELEM - (slot == 0 ? int'(u_dut.out_idx_r) : 0);
+    end
+  end
+
+  always @(*) begin
+    if (!init_r) begin
+      // Issue pipeline, read tags and the slave
+      assert (int'(u_dut.bursts_r) <= MAX_OUTSTANDING);
+      assert (int'(u_dut.bursts_r) == int'(u_dut.rtag_count) + int'(u_dut.ar_valid_r) +
+          int'(u_dut.req_valid_r));
+      assert (int'(u_dut.rtag_count) == int'(u_props.open_r) + return_last);
+      assert (open_r == u_props.open_r);
+      assert (!u_dut.r_valid_q || !u_dut.rtag_empty);
+      assert (open_r != '0 || beat_r == '0);
+      assert (open_r == '0 || beat_r <= open_len_r[0]);
+      assert (slot_kinds_match);
+      assert (slot_lengths_match);
+      assert (!u_dut.r_valid_q || u_dut.r_last_q || (u_dut.rtag_head.kind == 2'(KIND_HDR) &&
+          open_r != '0 && beat_r != '0));
+      assert (!u_dut.ar_valid_r || u_dut.ar_tag_r.kind != 2'd3);
+      assert (!u_dut.req_valid_r || u_dut.req_r.kind != 2'd3);
+      assert (!u_dut.ar_valid_r || u_dut.ar_tag_r.kind != 2'(KIND_ELEM) || u_dut.ar_len_r == '0);
+      assert (!u_dut.req_valid_r || u_dut.req_r.kind != 2'(KIND_ELEM) || u_dut.req_r.len == '0);
+      assert (!u_dut.ar_valid_r || u_dut.ar_tag_r.kind != 2'(KIND_ENTRY) || u_dut.ar_len_r == '0);
+      assert (!u_dut.req_valid_r || u_dut.req_r.kind != 2'(KIND_ENTRY) || u_dut.req_r.len == '0);
+      assert (!u_dut.ar_valid_r || (u_dut.ar_tag_r.kind == 2'(KIND_HDR)) ==
+          (u_dut.ar_len_r == AXI_LEN_W'(HDR_BEATS - 1)));
+      assert (!u_dut.req_valid_r || (u_dut.req_r.kind == 2'(KIND_HDR)) ==
+          (u_dut.req_r.len == AXI_LEN_W'(HDR_BEATS - 1)));
+      assert (!u_dut.ar_valid_r || 2'(u_props.ar_kind) == 2'(u_dut.ar_tag_r.kind));
+
+      // FIFO pointers
+      assert (u_dut.u_read_tags.count_r <= 2'(MAX_OUTSTANDING));
+      assert (u_dut.u_read_tags.wr_ptr_r == 1'(u_dut.u_read_tags.rd_ptr_r +
+          u_dut.u_read_tags.count_r));
+      assert (u_dut.u_entries.count_r <= 2'(2));
+      assert (u_dut.u_entries.wr_ptr_r == 1'(u_dut.u_entries.rd_ptr_r + u_dut.u_entries.count_r));
+      assert (u_dut.u_elements.count_r <= 2'(MAX_OUTSTANDING));
+      assert (u_dut.u_elements.wr_ptr_r == 1'(u_dut.u_elements.rd_ptr_r +
+          u_dut.u_elements.count_r));
+      assert (u_dut.u_tags.count_r <= 3'(4));
+      assert (u_dut.u_tags.wr_ptr_r == 2'(u_dut.u_tags.rd_ptr_r + u_dut.u_tags.count_r));
+
+      // Job sequence
+      assert (state <= STATE_END);
+      assert (u_dut.end_valid_r == (state == STATE_END));
+      assert (u_dut.check_valid_r == (state == STATE_CHECK));
+      assert (u_props.running_r == (state != STATE_IDLE));
+      assert (!(state == STATE_IDLE || state == STATE_CHECK || state == STATE_END) ||
+          u_dut.bursts_r == '0);
+      assert (!u_dut.abort_r || u_props.aborted_r);
+      assert (!u_props.running_r || u_dut.abort_r == u_props.aborted_r);
+      assert (state == STATE_RUN || u_dut.abort_r || (!u_dut.cur_active_r && u_dut.entry_empty));
+      assert (!u_props.running_r || u_props.aborted_r || u_props.first_ar_r || state == STATE_HDR ||
+          state == STATE_DRAIN);
+      assert (!u_props.running_r || u_props.aborted_r || u_props.first_ar_r ||
+          int'(u_dut.hdr_issued_r) == pending_headers);
+      assert (!u_props.running_r || u_props.check_taken_r == u_dut.check_sent_r);
+      assert (!u_props.running_r || u_dut.check_sent_r ||
+          !(state == STATE_RUN || state == STATE_HDR2 || state == STATE_END));
+
+      // Header beats
+      assert (!u_props.running_r || int'(u_props.header_beats_r) ==
+          (u_dut.second_r ? NUM_SRC * HDR_BEATS + HDR_BEATS : 0) + int'(u_dut.hdr_beat_r) +
+          int'(u_dut.r_hdr));
+      assert (!u_props.running_r || u_props.aborted_r || 4 * int'(u_dut.hdr_issued_r) == int'(u_dut.hdr_beat_r) +
+          int'(u_dut.r_hdr) + open_header_beats + HDR_BEATS * pending_headers);
+      assert (!u_props.running_r || int'(u_dut.hdr_issued_r) <= NUM_SRC + 1);
+      assert (!u_props.running_r || 4 * int'(u_dut.hdr_issued_r) >= int'(u_dut.hdr_beat_r) +
+          int'(u_dut.r_hdr) + open_header_beats + HDR_BEATS * pending_headers);
+      assert (!u_props.running_r || int'(u_dut.hdr_beat_r) <= (NUM_SRC + 1) * HDR_BEATS);
+      assert (state != STATE_RUN || (!u_dut.abort_r && !u_dut.second_r &&
+          int'(u_dut.hdr_beat_r) == (NUM_SRC + 1) * HDR_BEATS &&
+          int'(u_dut.hdr_issued_r) == NUM_SRC + 1 && open_header_beats == 0 &&
+          pending_headers == 0 && !u_dut.r_hdr));
+      assert (state != STATE_CHECK || u_dut.abort_r || (!u_dut.second_r &&
+          int'(u_dut.hdr_beat_r) == (NUM_SRC + 1) * HDR_BEATS &&
+          int'(u_dut.hdr_issued_r) == NUM_SRC + 1 && open_header_beats == 0 &&
+          pending_headers == 0 && !u_dut.r_hdr));
+      assert (state != STATE_CHECK || !u_dut.check_sent_r);
+      assert (state != STATE_HDR || !u_dut.second_r);
+      assert (state != STATE_HDR2 || !u_dut.abort_r);
+      assert (state != STATE_HDR || !u_dut.abort_r);
+      assert (state != STATE_DRAIN || u_dut.abort_r);
+      assert (!u_dut.second_r || !u_props.running_r || state == STATE_HDR2 ||
+          state == STATE_DRAIN || state == STATE_END || state == STATE_CHECK);
+      assert (u_dut.second_r || !u_props.running_r || state != STATE_HDR2);
+      assert (!u_props.running_r || state != STATE_HDR || !u_dut.check_sent_r);
+
+      // Read addresses
+      assert (!u_props.check_taken_r || u_props.aborted_r || u_props.next_entry_r ==
+          u_dut.entry_addr_r - ADDR_W'(16 * pending_entries));
+      assert (u_props.check_taken_r || (pending_entries == 0 && open_entries == 0 &&
+          !u_dut.r_entry && pending_elements == 0 && open_elements == 0 && !u_dut.r_elem));
+      assert (!u_props.running_r || u_props.check_taken_r ||
+          u_props.next_entry_r == job.list + ADDR_W'(HDR_BYTES));
+      assert (state != STATE_CHECK || int'(u_dut.check_r.entries) <= CAP);
+      assert (!u_props.check_taken_r || (int'(u_dut.entries_r) <= CAP &&
+          u_dut.entry_left_r <= u_dut.entries_r));
+      assert (!u_props.check_taken_r || u_dut.entry_addr_r == job.list + ADDR_W'(HDR_BYTES) +
+          ADDR_W'(16 * int'(u_dut.entries_r - u_dut.entry_left_r)));
+      assert (!u_props.check_taken_r || (u_props.next_entry_r <= u_dut.entry_addr_r &&
+          u_props.next_entry_r + ADDR_W'(16 * pending_entries) <= u_dut.entry_addr_r &&
+          u_props.next_entry_r >= job.list + ADDR_W'(HDR_BYTES)));
+      assert (!u_dut.ar_valid_r || u_dut.ar_tag_r.kind != 2'(KIND_ENTRY) ||
+          u_dut.ar_addr_r == u_props.next_entry_r);
+      assert (!u_dut.req_valid_r || u_dut.req_r.kind != 2'(KIND_ENTRY) || u_props.aborted_r ||
+          u_dut.req_r.base == u_props.next_entry_r +
+          ADDR_W'(u_dut.ar_valid_r && u_dut.ar_tag_r.kind == 2'(KIND_ENTRY) ? 16 : 0));
+      assert (!u_dut.req_valid_r || u_dut.req_r.kind != 2'(KIND_ENTRY) || u_dut.req_r.offset == '0);
+      assert (!u_dut.ar_valid_r || u_dut.ar_tag_r.kind != 2'(KIND_ELEM) || u_dut.ar_addr_r[37]);
+      assert (!u_dut.req_valid_r || u_dut.req_r.kind != 2'(KIND_ELEM) ||
+          (u_dut.req_r.base[37] && u_dut.req_r.base[36:0] == '0));
+      assert (!u_dut.ar_valid_r || u_dut.ar_tag_r.kind != 2'(KIND_HDR) || u_props.header_address);
+      assert (!u_dut.req_valid_r || u_dut.req_r.kind != 2'(KIND_HDR) ||
+          (u_dut.req_r.offset == '0 && (u_dut.req_r.base == job.list ||
+          u_dut.req_r.base == job.sources[0].header || u_dut.req_r.base == job.sources[1].header ||
+          u_dut.req_r.base == job.sources[2].header || u_dut.req_r.base == job.sources[3].header)));
+
+      // Element reads and records
+      assert (u_props.element_reads_r - u_props.element_returns_r == READ_COUNT_W'(open_elements));
+      assert (u_props.aborted_r ||
+          u_props.element_returns_r - u_props.records_r == READ_COUNT_W'(queued_elements));
+      assert (u_props.aborted_r || tag_elements == int'(u_dut.elem_count) + int'(u_dut.r_elem) +
+          open_elements + pending_elements +
+          (u_dut.cur_active_r ? NUM_ELEM - int'(u_dut.elem_idx_r) : 0));
+      assert (!u_dut.cur_active_r || !u_dut.tag_empty);
+      assert (!(u_dut.tag_empty || u_dut.tag_head.skip) || u_dut.out_idx_r == '0);
+      assert (!u_props.running_r || u_props.aborted_r || int'(u_dut.elem_res_r) <= MAX_OUTSTANDING);
+      assert (!u_props.running_r || u_props.aborted_r || int'(u_dut.entry_res_r) <= 2);
+      assert (!u_props.running_r || u_props.aborted_r || int'(u_dut.elem_res_r) ==
+          int'(u_dut.elem_count) + int'(u_dut.r_elem) + open_elements + pending_elements);
+      assert (!u_props.running_r || u_props.aborted_r || int'(u_dut.entry_res_r) ==
+          int'(u_dut.entry_count) + int'(u_dut.r_entry) + open_entries + pending_entries);
+      assert (!u_props.running_r || !u_dut.second_r || (open_elements == 0 &&
+          pending_elements == 0 && open_entries == 0 && pending_entries == 0 && !u_dut.r_elem &&
+          !u_dut.r_entry && u_dut.entry_empty && !u_dut.cur_active_r &&
+          (u_props.aborted_r || (u_dut.entry_left_r == '0 && u_dut.popped_r == u_dut.entries_r))));
+
+      // Entries of the job
+      assert (!u_props.running_r || u_props.aborted_r || u_props.check_taken_r ||
+          (u_dut.popped_r == '0 && u_dut.tag_empty && u_dut.entry_empty && !u_dut.cur_active_r &&
+          u_dut.elem_empty && !u_dut.elem_valid_r && entries_r == '0 && closed_r == '0));
+      assert (!u_props.check_taken_r || u_props.aborted_r || u_dut.entries_r == entries_r);
+      assert (!u_props.check_taken_r || u_props.aborted_r ||
+          int'(u_dut.entries_r) - int'(u_dut.popped_r) == int'(u_dut.entry_left_r) +
+          int'(u_dut.entry_count) + open_entries + pending_entries + int'(u_dut.r_entry));
+      assert (!u_props.check_taken_r || u_props.aborted_r ||
+          int'(entries_r) == int'(closed_r) + int'(u_dut.tag_count) +
+          int'(u_dut.elem_valid_r && u_dut.elem_r.last) + int'(u_dut.entries_r) -
+          int'(u_dut.popped_r));
+      assert (u_props.running_r || u_props.check_taken_r || (entries_r == '0 && closed_r == '0 &&
+          u_dut.tag_empty && u_dut.elem_empty && u_dut.entry_empty && !u_dut.elem_valid_r));
+
+      // Abort flush
+      assert (abort_age_r <= 4'(ABORT_GAP));
+      assert (!u_dut.abort_r || u_dut.tag_count == '0 ||
+          int'(u_dut.tag_count) + int'(abort_age_r) <= 4);
+      assert (!u_dut.abort_r || u_dut.elem_count == '0 ||
+          int'(u_dut.elem_count) + int'(abort_age_r) <= MAX_OUTSTANDING);
+      assert (!u_dut.abort_r || u_dut.entry_count == '0 ||
+          int'(u_dut.entry_count) + int'(abort_age_r) <= 2);
+      assert (!u_dut.abort_r || !u_dut.elem_valid_r);
+      assert (!u_props.aborted_r || u_dut.abort_r || (state == STATE_IDLE && u_dut.tag_empty &&
+          u_dut.elem_empty && u_dut.entry_empty && !u_dut.elem_valid_r));
+    end
+  end
+`endif
+
   logic unused;
   assign unused = ^{arid, arsize, arburst, end_record, axi_error};
 
