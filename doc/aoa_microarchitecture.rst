@@ -318,8 +318,8 @@ Proof                    Property                                       Size    
                          and the final header counts the entries
                          written.
 ``aoa_fetch_pairing``    The n-th element read is the n-th element      2 reads outstanding,        unbounded,
-                         record. The record leaves only after its read  1-beat entry bursts,        undecided
-                         returned, with element number ``n mod 16``,    ``CAP`` 2, ``M`` = 128
+                         record. The record leaves only after its read  1-beat entry bursts,        k-induction,
+                         returned, with element number ``n mod 16``,    ``CAP`` 2, ``M`` = 128      depth 8
                          the read's error flag and the cell that its
                          entry's Doppler bin selects from the returned
                          beat. Element reads are single beats, and a
@@ -394,12 +394,13 @@ reaches as the initial state, and ABC simplifies the model (``scorr``,
 starts free, so ``scorr`` finds almost nothing to merge and ``pdr`` takes
 several times longer.
 
-``aoa_fetch_progress`` is proved by k-induction instead (``smtbmc yices``,
-depth 8), because ``pdr`` did not converge on the fetch unit. The induction
-step only closes with lemmas, which the fetch harness asserts next to the
-checker's properties. They are assertions like any other, so a lemma that
-does not hold fails the proof. The lemmas tie the unit to the checker and
-the slave model:
+The two fetch proofs use k-induction instead (``smtbmc yices``, depth 8),
+because ``pdr`` did not converge on the fetch unit. The induction step only
+closes with lemmas, which the fetch harness asserts next to the checker's
+properties. They are assertions like any other, so a lemma that does not
+hold fails the proof. No lemma is an assumption, and the harness assumes
+nothing beyond what is listed above. The lemmas tie the unit to the checker
+and the slave model:
 
 * ``bursts_r`` equals the read-tag FIFO count plus the AR and request
   registers, and the read-tag count equals the checker's open bursts plus a
@@ -418,6 +419,18 @@ the slave model:
 * The next entry address of the checker lies between the list start and
   ``entry_addr_r``.
 
+The pairing proof adds lemmas on the watched read. It has been issued
+exactly when more element reads than its number were issued, and has
+returned likewise. While in flight it sits in the open burst that
+``watch_burst_r`` names, behind as many element bursts as elements returned
+before it. We number the elements each entry tag in the tag FIFO still owes,
+starting from the records already loaded, and every element read in flight,
+in the request and AR registers and in the return register carries the
+Doppler word of the tag that owns its number. The watched beat carries the
+checker's copy of its data in the return register, in the element FIFO and
+in the record register, and ``out_idx_r`` is the number of records loaded
+modulo 16.
+
 Most lemmas are relaxed after an abort, where the unit drops a request that
 has not reached AR and flushes its FIFOs, one entry per cycle.
 
@@ -431,17 +444,13 @@ Proof                    Status      Time
 ``aoa_wr_progress``      PASS        94 s
 ``aoa_ctrl_queue``       PASS        106 s
 ``aoa_ctrl_progress``    PASS        21 s
-``aoa_fetch_pairing``    TIMEOUT     111 s
-``aoa_fetch_progress``   PASS        21 s
+``aoa_fetch_pairing``    PASS        61 s
+``aoa_fetch_progress``   PASS        42 s
 =======================  ==========  ======
 
 An earlier run of the same four passing proofs on the same machine took
-51 s, 77 s, 69 s and 10 s, so the times vary with the load. The time of
-``aoa_fetch_progress`` is from ``make build/formal/aoa_fetch_progress.result``
-on its own (load about 13, a repeat took 34 s), after the proof moved to k-induction. Its
-timeout is 120 s.
-
-``aoa_fetch_pairing`` does not converge within its own timeout of 110 s,
-which keeps it from holding up CI, so ``make formal`` reports it as
-undecided and it is listed as a known failure. Its checker still runs in
-every simulation of the unit and of ``lh_aoa``.
+51 s, 77 s, 69 s and 10 s, so the times vary with the load. The two fetch
+times are from ``make build/formal/aoa_fetch_pairing.result`` and
+``make build/formal/aoa_fetch_progress.result``, each run on its own (load
+about 13) after the proofs moved to k-induction. Earlier runs of the same
+proofs took 42 s and 21 s to 34 s. Each has a timeout of 180 s.

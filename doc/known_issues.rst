@@ -37,14 +37,6 @@ Not yet run or not met
   burst. An APB access in that cycle is tested (``aoa_reset``).
 * The chain test of four Lhotse-ISAC blocks feeding the estimator is not yet
   written.
-* The fetch unit's pairing proof (``aoa_fetch_pairing``) is undecided.
-  ``pdr`` had not converged after 25 minutes at the sizes of
-  doc/aoa_microarchitecture.rst, on a machine shared with other runs, so it
-  stops at its 110 s timeout and fails. The same check passes as a
-  concurrent assertion in the unit and top-level simulations, which is not a
-  proof. The lemmas that made ``aoa_fetch_progress`` inductive are not enough
-  for it, because they do not follow the watched read, its Doppler word and
-  its data through the unit.
 * The estimator has no synthesis, layout or gate-level run yet. Its
   beamformer alone is about 92,000 cells in a synthesis run made by hand to
   the floorplan (doc/aoa_datapath.rst), so it will need a layout one module

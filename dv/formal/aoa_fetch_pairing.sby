@@ -1,9 +1,10 @@
 [options]
 mode prove
-timeout 110
+depth 8
+timeout 180
 
 [engines]
-abc scorr; dc2; dretime; pdr
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DSYNTHESIS -DCHECK_ORDER lh_aoa_pkg.sv lh_fifo.sv lh_aoa_fetch.sv lh_aoa_fetch_props_bind.sv lh_aoa_fetch_formal.sv --top lh_aoa_fetch_formal

@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 8
-timeout 120
+timeout 180
 
 [engines]
 smtbmc yices

@@ -43,6 +43,9 @@ module lh_aoa_fetch_formal
     for (int e = 0; e < NUM_ELEM; e++) elem_map[e] = ELEM_W'(e);
   end
 
+  // Compared bits of a cell, as in the checker
+  localparam int CHECK_W = 2;
+
   // Design under test
   logic arvalid;
   logic [AXI_ID_W-1:0] arid;
@@ -98,7 +101,7 @@ module lh_aoa_fetch_formal
   lh_aoa_fetch_props #(
       .MAX_OUTSTANDING(MAX_OUTSTANDING),
       .READ_COUNT_W   (READ_COUNT_W),
-      .CELL_CHECK_W   (2)
+      .CELL_CHECK_W   (CHECK_W)
   ) u_props (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -344,8 +347,162 @@ module lh_aoa_fetch_formal
     end
   end
 
+  // Watched element read: its slot among the open bursts, the entry tag
+  // that covers each element number, and the compared bits of a cell
+  function automatic logic [CHECK_W-1:0] check_bits(logic [CELL_W-1:0] value);
+    return {value[CELL_W-1], value[0]};
+  endfunction
+
+  int loaded;
+  int watch_number;
+  int watch_slot;
+  int elements_before;
+  int issue_number;
+  int cover_next;
+  lh_aoa_tag_t cover_tag;
+  logic [3:0][1:0] cover_word;
+  logic [3:0] cover_valid;
+  int cover_start[4];
+  logic words_match;
+  logic return_data_match;
+  logic [3:0] read_tag;
+  logic [CHECK_W-1:0] fifo_bits;
+  logic [CHECK_W-1:0] record_bits;
+  logic [CHECK_W-1:0] expected_bits;
+  logic fifo_data_match;
+  logic [CELL_W:0] fifo_entry;
+  int return_number;
+
+  function automatic logic [1:0] word_of(int number);
+    logic [1:0] word;
+    word = '0;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (cover_valid[slot] && number >= cover_start[slot] && number < cover_start[slot] + NUM_ELEM)
+        word = cover_word[slot];
+    end
+    return word;
+  endfunction
+
+  function automatic logic covered(int number);
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (cover_valid[slot] && number >= cover_start[slot] && number < cover_start[slot] + NUM_ELEM)
+        found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic logic owned(int number, logic [1:0] word);
+    return covered(number) && word_of(number) == word;
+  endfunction
+
+  always_comb begin
+    loaded = int'(u_props.records_r) + int'(u_dut.elem_valid_r && !u_dut.elem_r.tag.skip);
+    watch_number = int'(i_watch);
+    watch_slot = int'(READ_COUNT_W'(u_props.watch_burst_r - u_props.r_count_r));
+    elements_before = 0;
+    for (int slot = 0; slot < MAX_OUTSTANDING; slot++) begin
+      if (slot < watch_slot && u_props.open_kind_r[slot] == 2'(KIND_ELEM)) elements_before++;
+    end
+
+    // Element numbers that each entry tag still covers
+    cover_word  = '0;
+    cover_valid = '0;
+    for (int slot = 0; slot < 4; slot++) cover_start[slot] = 0;
+    cover_next = loaded - int'(u_dut.out_idx_r);
+    cover_tag  = '0;
+    for (int slot = 0; slot < 4; slot++) begin
+      cover_tag = u_dut.u_tags.store_r[2'(u_dut.u_tags.rd_ptr_r+2'(slot))];
+      if (slot < int'(u_dut.tag_count) && !cover_tag.skip) begin
+        cover_valid[slot] = 1'b1;
+        cover_word[slot]  = cover_tag.position[DOPPLER_W+:2];
+        cover_start[slot] = cover_next;
+        cover_next += NUM_ELEM;
+      end
+    end
+
+    // Word of every element read not yet in the element FIFO
+    words_match = 1'b1;
+    return_number = int'(u_props.element_returns_r);
+    issue_number = int'(u_props.element_reads_r);
+    read_tag = '0;
+    for (int slot = 0; slot < MAX_OUTSTANDING; slot++) begin
+      read_tag = u_dut.u_read_tags.store_r[1'(u_dut.u_read_tags.rd_ptr_r+1'(slot+return_last))];
+      if (slot < int'(open_r) && u_props.open_kind_r[slot] == 2'(KIND_ELEM)) begin
+        if (!owned(return_number, read_tag[1:0])) words_match = 1'b0;
+        return_number++;
+      end
+    end
+    if (u_dut.ar_valid_r && u_dut.ar_tag_r.kind == 2'(KIND_ELEM)) begin
+      if (!owned(issue_number, u_dut.ar_tag_r.word)) words_match = 1'b0;
+      issue_number++;
+    end
+    if (u_dut.req_valid_r && u_dut.req_r.kind == 2'(KIND_ELEM)) begin
+      if (!owned(issue_number, u_dut.req_r.word)) words_match = 1'b0;
+      issue_number++;
+    end
+    if (u_dut.cur_active_r && !owned(issue_number, u_dut.cell_off_r[3:2])) words_match = 1'b0;
+    if (u_dut.r_elem && !owned(int'(u_props.element_returns_r) - 1, u_dut.rtag_head.word))
+      words_match = 1'b0;
+
+    // Watched beat in the return register
+    return_data_match = u_dut.r_err_q == u_props.watch_error_r;
+    for (int w = 0; w < AXI_DATA_W / CELL_W; w++) begin
+      if (check_bits(u_dut.r_data_q[CELL_W*w+:CELL_W]) != u_props.watch_data_r[w])
+        return_data_match = 1'b0;
+    end
+
+    // Watched beat in the element FIFO and in the record register
+    fifo_data_match = 1'b1;
+    fifo_bits = '0;
+    fifo_entry = '0;
+    for (int slot = 0; slot < MAX_OUTSTANDING; slot++) begin
+      fifo_entry = u_dut.u_elements.store_r[1'(u_dut.u_elements.rd_ptr_r+1'(slot))];
+      if (slot < int'(u_dut.elem_count) && loaded + slot == watch_number) begin
+        if (fifo_entry[CELL_W] != u_props.watch_error_r) fifo_data_match = 1'b0;
+        fifo_bits = check_bits(fifo_entry[CELL_W-1:0]);
+        if (!fifo_entry[CELL_W] && fifo_bits != u_props.watch_data_r[word_of(watch_number)])
+          fifo_data_match = 1'b0;
+        if (!covered(watch_number)) fifo_data_match = 1'b0;
+      end
+    end
+    record_bits = check_bits(u_dut.elem_r.value);
+    expected_bits = u_props.watch_error_r ? check_bits({CELL_EXP_MIN, 24'd0}) :
+        u_props.watch_data_r[u_dut.elem_r.tag.position[DOPPLER_W+:2]];
+  end
+
   always @(*) begin
     if (!init_r) begin
+`ifdef CHECK_ORDER
+      // Watched element read
+      assert (u_props.ar_count_r - u_props.r_count_r == READ_COUNT_W'(open_r));
+      assert (int'(u_props.element_reads_r) <= NUM_ELEM * CAP);
+      assert (u_props.element_returns_r <= u_props.element_reads_r);
+      assert (u_props.records_r <= u_props.element_returns_r);
+      assert (u_props.check_taken_r || u_props.element_reads_r == '0);
+      assert (int'(u_props.element_reads_r) + pending_elements <= NUM_ELEM * CAP);
+      assert (!u_props.check_taken_r || u_props.aborted_r ||
+          int'(u_props.element_reads_r) + pending_elements +
+          (u_dut.cur_active_r ? NUM_ELEM - int'(u_dut.elem_idx_r) : 0) <=
+          NUM_ELEM * int'(u_dut.popped_r));
+      assert (u_props.watch_issued_r == (u_props.element_reads_r > i_watch));
+      assert (u_props.watch_returned_r == (u_props.element_returns_r > i_watch));
+      assert (!u_props.watch_issued_r || u_props.watch_returned_r ||
+          (watch_slot < int'(open_r) && u_props.open_kind_r[watch_slot] == 2'(KIND_ELEM) &&
+          elements_before == watch_number - int'(u_props.element_returns_r)));
+      assert (u_props.aborted_r || loaded % NUM_ELEM == int'(u_dut.out_idx_r));
+      assert (u_props.aborted_r || words_match);
+      assert (u_props.aborted_r || fifo_data_match);
+      assert (!(u_dut.r_elem && int'(u_props.element_returns_r) - 1 == watch_number) ||
+          return_data_match);
+      assert (!(u_dut.elem_valid_r && !u_dut.elem_r.tag.skip) ||
+          u_dut.elem_r.element == u_props.records_r[ELEM_W-1:0]);
+      assert (!(u_dut.elem_valid_r && !u_dut.elem_r.tag.skip && u_props.records_r == i_watch) ||
+          u_props.aborted_r || (u_dut.elem_r.error == u_props.watch_error_r &&
+          record_bits == expected_bits));
+`endif
+
       // Issue pipeline, read tags and the slave
       assert (int'(u_dut.bursts_r) <= MAX_OUTSTANDING);
       assert (int'(u_dut.bursts_r) == int'(u_dut.rtag_count) + int'(u_dut.ar_valid_r) +
