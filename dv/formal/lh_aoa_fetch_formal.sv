@@ -273,6 +273,8 @@ module lh_aoa_fetch_formal
 `ifdef FORMAL
   // Induction lemmas. They tie the unit's FIFOs and counters to the
   // checker and the slave so that k-induction needs no deep unrolling.
+  // The state and kind codes below copy the unit's own enums, so they must
+  // change with them.
   localparam int STATE_IDLE = 0;
   localparam int STATE_HDR = 1;
   localparam int STATE_CHECK = 2;
