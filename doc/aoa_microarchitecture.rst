@@ -431,6 +431,25 @@ checker's copy of its data in the return register, in the element FIFO and
 in the record register, and ``out_idx_r`` is the number of records loaded
 modulo 16.
 
+To check that the lemmas do not hide a fault, four faults were planted by
+hand in a scratch copy of the unit, and each made its proof fail:
+
+========================================================  ======================  ====================================
+Fault                                                     Proof                   Failing assertion (induction step)
+========================================================  ======================  ====================================
+record stage stalls while one element waits alone         ``aoa_fetch_progress``  ``ok_record_bound``
+end record waits for ``i_end_ready`` before it is         ``aoa_fetch_progress``  ``ok_end_bound``
+offered
+element reads take their word from ``elem_idx_r``         ``aoa_fetch_pairing``   word lemma
+an entry ends after 15 records                            ``aoa_fetch_pairing``   ``out_idx_r`` and tag lemmas
+========================================================  ======================  ====================================
+
+These runs stop in the induction step, because a counterexample from reset
+needs more than 30 cycles (20 header beats come first), which is beyond
+depth 8. Bounded runs of the first and third faults to depth 40, without the
+lemmas, had reached steps 28 and 30 with no counterexample after 15 minutes
+and were stopped, so no full trace from reset was seen.
+
 Most lemmas are relaxed after an abort, where the unit drops a request that
 has not reached AR and flushes its FIFOs, one entry per cycle.
 
