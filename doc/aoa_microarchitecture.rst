@@ -393,8 +393,8 @@ Proof                    Property                                       Size    
                          and the final header counts the entries
                          written.
 ``aoa_fetch_pairing``    The n-th element read is the n-th element      2 reads outstanding,        unbounded,
-                         record. The record leaves only after its read  1-beat entry bursts,        undecided
-                         returned, with element number ``n mod 16``,    ``CAP`` 2, ``M`` = 128
+                         record. The record leaves only after its read  1-beat entry bursts,        k-induction,
+                         returned, with element number ``n mod 16``,    ``CAP`` 2, ``M`` = 128      depth 8
                          the read's error flag and the cell that its
                          entry's Doppler bin selects from the returned
                          beat. Element reads are single beats, and a
@@ -410,7 +410,8 @@ Proof                    Property                                       Size    
 ``aoa_wr_progress``,     The bounds in the next table                   as above                    unbounded
 ``aoa_ctrl_progress``
 ``aoa_fetch_progress``   The bounds in the next table                   as above                    unbounded,
-                                                                                                    undecided
+                                                                                                    k-induction,
+                                                                                                    depth 8
 =======================  =============================================  ==========================  ==========
 
 The progress proofs bound each step that the unit takes on its own, counted
@@ -468,6 +469,65 @@ reaches as the initial state, and ABC simplifies the model (``scorr``,
 starts free, so ``scorr`` finds almost nothing to merge and ``pdr`` takes
 several times longer.
 
+The two fetch proofs use k-induction instead (``smtbmc yices``, depth 8),
+because ``pdr`` did not converge on the fetch unit. The induction step only
+closes with lemmas, which the fetch harness asserts next to the checker's
+properties. They are assertions like any other, so a lemma that does not
+hold fails the proof. No lemma is an assumption, and the harness assumes
+nothing beyond what is listed above. The lemmas tie the unit to the checker
+and the slave model:
+
+* ``bursts_r`` equals the read-tag FIFO count plus the AR and request
+  registers, and the read-tag count equals the checker's open bursts plus a
+  last beat in the return register.
+* Each open burst has the same kind (header, entry or element) in the
+  checker, the slave and the read-tag FIFO, and the slave's beat counter is
+  within the burst length.
+* Every FIFO keeps ``wr_ptr_r`` equal to ``rd_ptr_r + count_r`` modulo its
+  depth.
+* The state, the abort flags and the check and end records agree with the
+  checker's view of the job, and a new job starts with every FIFO empty.
+* Header beats, entry reads and element reads are counted twice (issued by
+  the unit, seen by the checker) and the counts match, including the
+  reservations ``entry_res_r`` and ``elem_res_r`` and the elements that the
+  entry tags still owe.
+* The next entry address of the checker lies between the list start and
+  ``entry_addr_r``.
+
+The pairing proof adds lemmas on the watched read. It has been issued
+exactly when more element reads than its number were issued, and has
+returned likewise. While in flight it sits in the open burst that
+``watch_burst_r`` names, behind as many element bursts as elements returned
+before it. We number the elements each entry tag in the tag FIFO still owes,
+starting from the records already loaded, and every element read in flight,
+in the request and AR registers and in the return register carries the
+Doppler word of the tag that owns its number. The watched beat carries the
+checker's copy of its data in the return register, in the element FIFO and
+in the record register, and ``out_idx_r`` is the number of records loaded
+modulo 16.
+
+To check that the lemmas do not hide a fault, four faults were planted by
+hand in a scratch copy of the unit, and each made its proof fail:
+
+========================================================  ======================  ====================================
+Fault                                                     Proof                   Failing assertion (induction step)
+========================================================  ======================  ====================================
+record stage stalls while one element waits alone         ``aoa_fetch_progress``  ``ok_record_bound``
+end record waits for ``i_end_ready`` before it is         ``aoa_fetch_progress``  ``ok_end_bound``
+offered
+element reads take their word from ``elem_idx_r``         ``aoa_fetch_pairing``   word lemma
+an entry ends after 15 records                            ``aoa_fetch_pairing``   ``out_idx_r`` and tag lemmas
+========================================================  ======================  ====================================
+
+These runs stop in the induction step, because a counterexample from reset
+needs more than 30 cycles (20 header beats come first), which is beyond
+depth 8. Bounded runs of the first and third faults to depth 40, without the
+lemmas, had reached steps 28 and 30 with no counterexample after 15 minutes
+and were stopped, so no full trace from reset was seen.
+
+Most lemmas are relaxed after an abort, where the unit drops a request that
+has not reached AR and flushes its FIFOs, one entry per cycle.
+
 A run of ``make formal`` with three jobs, on a machine shared with other
 builds (load about 20 on 8 cores), gave these times:
 
@@ -478,14 +538,13 @@ Proof                    Status      Time
 ``aoa_wr_progress``      PASS        94 s
 ``aoa_ctrl_queue``       PASS        106 s
 ``aoa_ctrl_progress``    PASS        21 s
-``aoa_fetch_pairing``    TIMEOUT     111 s
-``aoa_fetch_progress``   TIMEOUT     111 s
+``aoa_fetch_pairing``    PASS        61 s
+``aoa_fetch_progress``   PASS        42 s
 =======================  ==========  ======
 
 An earlier run of the same four passing proofs on the same machine took
-51 s, 77 s, 69 s and 10 s, so the times vary with the load.
-
-The two fetch proofs do not converge within their own timeout of 110 s,
-which keeps them from holding up CI, so ``make formal`` reports them as
-undecided and they are listed as known failures. Their checkers still run
-in every simulation of the unit and of ``lh_aoa``.
+51 s, 77 s, 69 s and 10 s, so the times vary with the load. The two fetch
+times are from ``make build/formal/aoa_fetch_pairing.result`` and
+``make build/formal/aoa_fetch_progress.result``, each run on its own (load
+about 13) after the proofs moved to k-induction. Earlier runs of the same
+proofs took 42 s and 21 s to 34 s. Each has a timeout of 180 s.
