@@ -27,6 +27,13 @@ export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(comma), ,$(LH_PARAMS)))
 endif
 export VERILOG_DEFINES    = -D SYNTHESIS -D LH_ASAP7_MACROS -D LH_ASAP7_CELLS -D OPENROAD_CLKGATE
 
+# SYNTH_KEEP_UNITS=1 keeps every unit of lh_isac as a module of its own in the
+# netlist, for the gate-level build by unit. The flow flattens everything else.
+LH_UNITS = u_ctrl u_ingest u_xform u_refdiv u_ctdma u_doppler g_mapx.u_mapx g_cfar.u_cfar u_axi_mst
+ifeq ($(LH_UNIT)$(SYNTH_KEEP_UNITS),lh_isac1)
+export SYNTH_KEEP_MODULES = $(foreach path,$(LH_UNITS),lh_$(subst u_,,$(lastword $(subst ., ,$(path))))$$lh_isac.$(path))
+endif
+
 # Front end and mapping
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
