@@ -311,11 +311,11 @@ pnr:
 	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed on$$failed"; exit 1; fi
 
-# Gate-level simulation of the synthesized netlist, outside CI. NETLIST
-# defaults to the output of make synth. gate-reset starts every flop at X in
-# Icarus and checks the control outputs through reset and after it, and
-# gate-test runs GATE_TEST from dv/top/test.mk on the netlist in Verilator.
-# Both print their run time and peak memory.
+# Gate-level simulation of the synthesized netlist, outside CI. GATE_TOP picks
+# lh_isac or lh_aoa, and NETLIST defaults to the output of make synth for it.
+# gate-reset starts every flop at X in Icarus and checks the control outputs
+# through reset and after it, and gate-test runs GATE_TEST on the netlist in
+# Verilator. Both print their run time and peak memory.
 include dv/gate/gate.mk
 GATE_POST = $(subst $(BUILD)/results,$(GATE_DIR)/results,$($(GATE_TEST)_POST))
 
@@ -324,6 +324,7 @@ GATE_POST = $(subst $(BUILD)/results,$(GATE_DIR)/results,$($(GATE_TEST)_POST))
 gate: gate-reset gate-test
 
 gate-check:
+	@[ -n "$(GATE_TB)" ] || { echo "gate: GATE_TOP must be lh_isac or lh_aoa"; exit 1; }
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(GATE_CELL_DIR)" ]; then \
 	  echo "gate: FLOW_HOME must point to the flow folder with the asap7 cell models"; exit 1; fi
 	@[ -f "$(NETLIST)" ] || { echo "gate: no netlist at $(NETLIST), run make synth or set NETLIST"; exit 1; }
@@ -332,7 +333,7 @@ gate-check:
 
 gate-reset: gate-check
 	@echo "gate-reset: compiling $(NETLIST) in Icarus"
-	@$(TIME) -v -o $(GATE_DIR)/reset_compile.time $(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset \
+	@$(TIME) -v -o $(GATE_DIR)/reset_compile.time $(IVERILOG) -g2012 -o $(GATE_DIR)/reset.vvp -s $(GATE_RESET_TB) \
 	  $(GATE_RESET_SRC) > $(GATE_DIR)/reset_compile.log 2>&1 || \
 	  { grep -v "sorry: ifnone" $(GATE_DIR)/reset_compile.log | tail -20; echo "gate-reset: compile failed"; exit 1; }
 	@$(TIME) -v -o $(GATE_DIR)/reset_run.time $(VVP) -n $(GATE_DIR)/reset.vvp +reset_cycles=$(GATE_RESET_CYCLES) > $(GATE_DIR)/reset.log 2>&1; \
@@ -341,8 +342,8 @@ gate-reset: gate-check
 	  END {printf "gate-reset: %s %s, peak %.1f GB\n", step, time, mem / 1048576}' $(GATE_DIR)/reset_$$step.time; done
 	@grep -v "^VCD\|sorry" $(GATE_DIR)/reset.log | tail -16
 	@if [ "$$(cat $(GATE_DIR)/reset.rc)" = 0 ] && grep -q '^TEST PASSED' $(GATE_DIR)/reset.log \
-	    && ! grep -q -E '^ERROR|TEST FAILED' $(GATE_DIR)/reset.log; then echo "PASS gate-reset"; \
-	else echo "FAIL gate-reset (log $(GATE_DIR)/reset.log)"; exit 1; fi
+	    && ! grep -q -E '^ERROR|TEST FAILED' $(GATE_DIR)/reset.log; then echo "PASS gate-reset $(GATE_TOP)"; \
+	else echo "FAIL gate-reset $(GATE_TOP) (log $(GATE_DIR)/reset.log)"; exit 1; fi
 
 # The sequential cell models for Verilator against the platform's in Icarus
 gate-models: gate-check
@@ -362,34 +363,45 @@ gate-models: gate-check
 
 # Verilator 5.052 takes hours over hundreds of thousands of instances of one
 # module, so it gets the netlist flattened. A celldefine module is read by
-# read_slang only as a top, so the cells are read first as tops of their own.
+# read_slang only as a top, so the cells, our flop model and the RAM models
+# are read first as tops of their own, and the clock gate and the RAMs become
+# black boxes that stay instances. The netlist is read second with its
+# hierarchy. Modules of the design other than the top are units kept by the
+# synthesis, and they stay, each listed as a hierarchical block for Verilator.
+GATE_MODELS = $(GATE_COMB_CELLS) dv/gate/asap7_seq_models.sv $(GATE_RAMS)
+
 $(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
 	@echo "gate-test: flattening $(NETLIST) in Yosys, log in $(GATE_DIR)/flatten.log"
 	@$(TIME) -v -o $(GATE_DIR)/flatten.time $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "\
 	  read_slang --single-unit --ignore-timing --udp-handling blackboxes \
-	    $$(sed -n 's/^module \([A-Za-z0-9_]*\).*/--top \1/p' $(GATE_COMB_CELLS) | tr '\n' ' ') $(GATE_COMB_CELLS); \
-	  read_slang --top lh_isac --blackboxed-module ICGx1_ASAP7_75t_R \
-	    $(foreach ram,$(GATE_RAMS),--blackboxed-module $(basename $(notdir $(ram)))) \
-	    dv/gate/asap7_seq_models.sv $(GATE_RAMS) $(NETLIST); \
-	  hierarchy -check -top lh_isac; flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
-	  rename lh_isac lh_isac_netlist; write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
+	    $$(sed -n 's/^module \([A-Za-z0-9_]*\).*/--top \1/p' $(GATE_MODELS) | tr '\n' ' ') $(GATE_MODELS); \
+	  blackbox ICGx1_ASAP7_75t_R fakeram*; \
+	  read_slang --keep-hierarchy --top $(GATE_TOP) $(NETLIST); \
+	  hierarchy -check -top $(GATE_TOP); setattr -mod -set keep_hierarchy 1 lh_*; \
+	  flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
+	  rename $(GATE_TOP) $(GATE_TOP)_netlist; write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
+	@{ echo '`verilator_config'; sed -n 's/^module \\\(lh_[^ ]*\).*/\1/p' $@ | grep -F '$$' | \
+	  sed 's/.*/hier_block -module "&"/'; } > $(GATE_BLOCKS)
 
 # Verilator is left to finish before the C++ compile, which would otherwise
-# start while it still holds its 8 GB.
-$(GATE_DIR)/sim/Vtb_isac: $(GATE_FLAT) $(SIM_DEPS) dv/gate/gate.mk
+# start while it still holds its memory.
+$(GATE_DIR)/sim/V$(GATE_TB): $(GATE_FLAT) $(SIM_DEPS) dv/gate/gate.mk
 	@rm -rf $(dir $@) && mkdir -p $(dir $@)
-	@echo "gate-test: building tb_isac on $(NETLIST) in Verilator, log in $(dir $@)build.log"
-	@$(TIME) -v -o $(GATE_DIR)/verilate.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) $(GATE_TB_SRC) --top-module tb_isac \
-	  -Mdir $(dir $@) -o Vtb_isac > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
-	@$(TIME) -v -o $(GATE_DIR)/compile.time $(MAKE) --no-print-directory -C $(dir $@) -f Vtb_isac.mk -j $(JOBS) \
-	  >> $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
+	@echo "gate-test: building $(GATE_TB) on $(NETLIST) in Verilator, $$(grep -c hier_block $(GATE_BLOCKS)) blocks," \
+	  "log in $(dir $@)build.log"
+	@$(TIME) -v -o $(GATE_DIR)/verilate.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) \
+	  $$(grep -q hier_block $(GATE_BLOCKS) && echo --hierarchical $(GATE_BLOCKS)) $(GATE_TB_SRC) \
+	  --top-module $(GATE_TB) -Mdir $(dir $@) -o V$(GATE_TB) > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
+	@$(TIME) -v -o $(GATE_DIR)/compile.time $(MAKE) --no-print-directory -C $(dir $@) -f V$(GATE_TB).mk -j $(JOBS) \
+	  $(GATE_OPT) >> $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
 
 gate-test: gate-models
-	@[ -n "$(filter $(GATE_TEST),$(TESTS))" ] || { echo "gate-test: $(GATE_TEST) is not a test of the suite"; exit 1; }
-	@$(MAKE) --no-print-directory $(GATE_DIR)/sim/Vtb_isac
+	@[ -n "$(filter $(GATE_TEST),$(TESTS))" ] && [ "$($(GATE_TEST)_TOP)" = "$(GATE_TB)" ] || \
+	  { echo "gate-test: $(GATE_TEST) is not a test of $(GATE_TB)"; exit 1; }
+	@$(MAKE) --no-print-directory $(GATE_DIR)/sim/V$(GATE_TB)
 	@rm -rf $(GATE_DIR)/results && mkdir -p $(GATE_DIR)/results
 	@echo "gate-test: running $(GATE_TEST), log in $(GATE_DIR)/results/$(GATE_TEST).log"
-	@$(TIME) -v -o $(GATE_DIR)/run.time timeout $(GATE_TIMEOUT) $(GATE_DIR)/sim/Vtb_isac \
+	@$(TIME) -v -o $(GATE_DIR)/run.time timeout $(GATE_TIMEOUT) $(GATE_DIR)/sim/V$(GATE_TB) \
 	  +verilator+rand+reset+2 +verilator+seed+$(or $($(GATE_TEST)_SEED),$(SEED)) +outdir=$(GATE_DIR)/results \
 	  $($(GATE_TEST)_ARGS) > $(GATE_DIR)/results/$(GATE_TEST).log 2>&1; echo $$? > $(GATE_DIR)/results/$(GATE_TEST).rc
 	@if [ -n "$(strip $(GATE_POST))" ] && [ "$$(cat $(GATE_DIR)/results/$(GATE_TEST).rc)" = 0 ]; then \

@@ -1,6 +1,9 @@
-# Gate-level simulation of the synthesized netlist (default build), outside CI
-NETLIST ?= $(SYNTH_DIR)/results/asap7/lh_isac/base/1_2_yosys.v
-GATE_DIR := $(BUILD)/gate
+# Gate-level simulation of a synthesized netlist, outside CI. GATE_TOP picks
+# the block: lh_isac (default build) or lh_aoa.
+GATE_TOP ?= lh_isac
+GATE_SUFFIX = $(if $(filter-out lh_isac,$(GATE_TOP)),-$(GATE_TOP))
+NETLIST ?= $(BUILD)/synth$(GATE_SUFFIX)/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
+GATE_DIR := $(BUILD)/gate$(GATE_SUFFIX)
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_RAMS := $(sort $(wildcard dv/models/fakeram*.sv))
@@ -8,25 +11,47 @@ IVERILOG ?= iverilog
 VVP ?= vvp
 TIME ?= /usr/bin/time
 
+# Per block: reset testbench, default test and its testbench, package, and
+# the sources that the netlist replaces
+GATE_RESET_TB_lh_isac := tb_gate_reset
+GATE_TEST_lh_isac := top_cfar_ca_m128
+GATE_TB_lh_isac := tb_isac
+GATE_PKG_lh_isac := rtl/lh_pkg.sv
+GATE_RTL_lh_isac := -f rtl/lh_isac.f dv/formal/%_props_bind.sv dv/cover/lh_isac_cover.sv
+GATE_RESET_TB_lh_aoa := tb_aoa_gate_reset
+GATE_TEST_lh_aoa := aoa_errors
+GATE_TB_lh_aoa := tb_aoa
+GATE_PKG_lh_aoa := rtl/lh_aoa_pkg.sv
+GATE_RTL_lh_aoa := -f rtl/lh_aoa.f
+
 # Reset from X under Icarus, with the platform's cell models as they are
 GATE_RESET_CYCLES ?= 16
-GATE_RESET_SRC = $(GATE_CELLS) $(GATE_RAMS) $(NETLIST) dv/gate/tb_gate_reset.sv
+GATE_RESET_TB = $(GATE_RESET_TB_$(GATE_TOP))
+GATE_RESET_SRC = $(GATE_CELLS) $(GATE_RAMS) $(NETLIST) dv/gate/$(GATE_RESET_TB).sv
 
 # One top-level test under Verilator. Yosys flattens the netlist first, with
 # the combinational cells elaborated from the platform's models, the flops
 # from dv/gate/asap7_seq_models.sv, and the clock gates and RAM macros left as
-# instances, and renames it lh_isac_netlist for the wrapper in
-# dv/gate/lh_isac_gate.sv. The testbench drops what reaches inside lh_isac:
-# the trace of internal nets, the cover points and the bound properties of
-# lh_ctrl_ctx, lh_ingest and lh_ctdma.
-GATE_TEST ?= top_scene_m128
+# instances, and renames the top <block>_netlist for the wrapper in
+# dv/gate/<block>_gate.sv. The testbench drops what reaches inside the block:
+# for lh_isac the trace of internal nets, the cover points and the bound
+# properties of lh_ctrl_ctx, lh_ingest and lh_ctdma.
+GATE_TEST ?= $(GATE_TEST_$(GATE_TOP))
+GATE_TB = $(GATE_TB_$(GATE_TOP))
 GATE_SEQ_CELLS = $(foreach file,$(GATE_CELLS),$(if $(findstring _SEQ_,$(notdir $(file))),$(file)))
 GATE_COMB_CELLS = $(filter-out $(GATE_SEQ_CELLS) %/empty.v,$(GATE_CELLS))
-GATE_FLAT := $(GATE_DIR)/lh_isac_flat.v
-GATE_TB_SRC = dv/gate/asap7_seq_models.sv $(GATE_RAMS) rtl/lh_pkg.sv $(GATE_FLAT) dv/gate/lh_isac_gate.sv \
-  $(filter-out -f rtl/lh_isac.f dv/formal/%_props_bind.sv dv/cover/lh_isac_cover.sv,$(tb_isac_SRC))
-# The C++ is compiled in 16 groups because each of the four default groups
-# grew past 3 GB in the compiler.
+GATE_FLAT := $(GATE_DIR)/$(GATE_TOP)_flat.v
+GATE_BLOCKS := $(GATE_DIR)/blocks.vlt
+GATE_TB_SRC = dv/gate/asap7_seq_models.sv $(GATE_RAMS) $(GATE_PKG_$(GATE_TOP)) $(GATE_FLAT) \
+  dv/gate/$(GATE_TOP)_gate.sv $(filter-out $(GATE_RTL_$(GATE_TOP)),$($(GATE_TB)_SRC))
+
+# A netlist synthesized with SYNTH_KEEP_UNITS=1 keeps its units as modules.
+# Each unit is then a hierarchical block of its own, verilated and compiled
+# apart from the others, so that no Verilator run holds the whole netlist
+# after parsing it. The C++ is left in many small files and compiled at -O1,
+# because at the default -Os a file of the flat netlist took over 3 GB and
+# many minutes in the compiler.
 GATE_VERILATOR_FLAGS := --main --exe --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
-  --output-groups 16 --x-initial unique --x-assign unique -Irtl -Idv/models -DLH_GATE
+  --output-groups 0 --x-initial unique --x-assign unique -Irtl -Idv/models -DLH_GATE
+GATE_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 GATE_TIMEOUT ?= 36000

@@ -55,6 +55,7 @@ module tb_gate_reset;
       .i_rx_tdata(256'b0),
       .o_rx_tready(rx_tready),
       .i_tx_marker(1'b0),
+      .i_time(64'b0),
       .i_ref_tvalid(1'b0),
       .o_ref_tready(ref_tready),
       .i_ref_tdata(32'b0),
