@@ -366,8 +366,7 @@ gate-models: gate-check
 # read_slang only as a top, so the cells, our flop model and the RAM models
 # are read first as tops of their own, and the clock gate and the RAMs become
 # black boxes that stay instances. The netlist is read second with its
-# hierarchy. Modules of the design other than the top are units kept by the
-# synthesis, and they stay, each listed as a hierarchical block for Verilator.
+# hierarchy, which may hold the units (SYNTH_KEEP_UNITS=1), and flattened.
 GATE_MODELS = $(GATE_COMB_CELLS) dv/gate/asap7_seq_models.sv $(GATE_RAMS)
 
 $(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
@@ -377,20 +376,15 @@ $(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
 	    $$(sed -n 's/^module \([A-Za-z0-9_]*\).*/--top \1/p' $(GATE_MODELS) | tr '\n' ' ') $(GATE_MODELS); \
 	  blackbox ICGx1_ASAP7_75t_R fakeram*; \
 	  read_slang --keep-hierarchy --top $(GATE_TOP) $(NETLIST); \
-	  hierarchy -check -top $(GATE_TOP); setattr -mod -set keep_hierarchy 1 lh_*; \
-	  flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
+	  hierarchy -check -top $(GATE_TOP); flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
 	  rename $(GATE_TOP) $(GATE_TOP)_netlist; write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
-	@{ echo '`verilator_config'; sed -n 's/^module \\\(lh_[^ ]*\).*/\1/p' $@ | grep -F '$$' | \
-	  sed 's/.*/hier_block -module "&"/'; } > $(GATE_BLOCKS)
 
 # Verilator is left to finish before the C++ compile, which would otherwise
 # start while it still holds its memory.
 $(GATE_DIR)/sim/V$(GATE_TB): $(GATE_FLAT) $(SIM_DEPS) dv/gate/gate.mk
 	@rm -rf $(dir $@) && mkdir -p $(dir $@)
-	@echo "gate-test: building $(GATE_TB) on $(NETLIST) in Verilator, $$(grep -c hier_block $(GATE_BLOCKS)) blocks," \
-	  "log in $(dir $@)build.log"
-	@$(TIME) -v -o $(GATE_DIR)/verilate.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) \
-	  $$(grep -q hier_block $(GATE_BLOCKS) && echo --hierarchical $(GATE_BLOCKS)) $(GATE_TB_SRC) \
+	@echo "gate-test: building $(GATE_TB) on $(NETLIST) in Verilator, log in $(dir $@)build.log"
+	@$(TIME) -v -o $(GATE_DIR)/verilate.time $(VERILATOR) $(GATE_VERILATOR_FLAGS) $(GATE_TB_SRC) \
 	  --top-module $(GATE_TB) -Mdir $(dir $@) -o V$(GATE_TB) > $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
 	@$(TIME) -v -o $(GATE_DIR)/compile.time $(MAKE) --no-print-directory -C $(dir $@) -f V$(GATE_TB).mk -j $(JOBS) \
 	  $(GATE_OPT) >> $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)

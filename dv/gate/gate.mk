@@ -41,17 +41,15 @@ GATE_TB = $(GATE_TB_$(GATE_TOP))
 GATE_SEQ_CELLS = $(foreach file,$(GATE_CELLS),$(if $(findstring _SEQ_,$(notdir $(file))),$(file)))
 GATE_COMB_CELLS = $(filter-out $(GATE_SEQ_CELLS) %/empty.v,$(GATE_CELLS))
 GATE_FLAT := $(GATE_DIR)/$(GATE_TOP)_flat.v
-GATE_BLOCKS := $(GATE_DIR)/blocks.vlt
 GATE_TB_SRC = dv/gate/asap7_seq_models.sv $(GATE_RAMS) $(GATE_PKG_$(GATE_TOP)) $(GATE_FLAT) \
   dv/gate/$(GATE_TOP)_gate.sv $(filter-out $(GATE_RTL_$(GATE_TOP)),$($(GATE_TB)_SRC))
 
-# A netlist synthesized with SYNTH_KEEP_UNITS=1 keeps its units as modules.
-# Each unit is then a hierarchical block of its own, verilated and compiled
-# apart from the others, so that no Verilator run holds the whole netlist
-# after parsing it. The C++ is left in many small files and compiled at -O1,
-# because at the default -Os a file of the flat netlist took over 3 GB and
-# many minutes in the compiler.
+# The C++ is left in many small files, one compiler job each. Grouped into 16
+# large files at the default -Os, the flat netlist of lh_isac was stopped
+# after 80 minutes of build. The model is compiled at -O1 and its
+# initialization code, which runs once, at -O0, because a file of either kind
+# takes about half as long at -O0 as at -O1.
 GATE_VERILATOR_FLAGS := --main --exe --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE \
   --output-groups 0 --x-initial unique --x-assign unique -Irtl -Idv/models -DLH_GATE
-GATE_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+GATE_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 GATE_TIMEOUT ?= 36000
