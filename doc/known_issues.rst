@@ -37,10 +37,10 @@ Not yet run or not met
   burst. An APB access in that cycle is tested (``aoa_reset``).
 * The chain test of four Lhotse-ISAC blocks feeding the estimator is not yet
   written.
-* The estimator has no proofs, mutation rows, synthesis, layout or
-  gate-level run yet. Its beamformer alone is about 92,000 cells in a
-  synthesis run made by hand to the floorplan (doc/aoa_datapath.rst), so it
-  will need a layout one module further down.
+* The estimator has no proofs, mutation rows or layout yet. Its beamformer
+  alone is about 92,000 cells in a synthesis run made by hand to the
+  floorplan (doc/aoa_datapath.rst), so it will need a layout one module
+  further down. Its synthesis and gate-level runs pass (synthesis.rst).
 * The channel map's reorder buffers are eight flop arrays of 4,096 bits
   (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
   a macro. No synthesis or layout has been run on the map export with them.

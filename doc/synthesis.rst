@@ -315,25 +315,90 @@ Each request comes from a flop, so the worst path to an enable pin is the
 test enable from its port.
 
 
+Estimator
+---------
+
+``make synth SYNTH_TOP=lh_aoa`` synthesizes the angle-of-arrival estimator
+alone, from ``rtl/lh_aoa.f``, with the same flow settings, constraints and
+timing script, in ``build/synth-lh_aoa/``. Its only RAMs are the two power
+banks of the peak unit (256 x 44 each), which take eight 64x22 macros a
+bank. The run below took 23 minutes with ``SYNTH_CORES=4``, 20 of them in
+the flow's synthesis step at a peak of 0.7 GB, on a machine shared with the
+test suite and a layout.
+
+===================================  ==============
+Quantity                             Value
+===================================  ==============
+cells                                172,114
+flip-flops                           19,273
+RAM macros                           16 (64x22)
+clock gates (ICG)                    1
+standard-cell area                   22,550 um²
+macro area                           946 um²
+total area                           23,496 um²
+endpoints timed                      20,010
+worst setup slack (WC)               +1,473.5 ps
+total negative slack (WC)            0
+worst slack at an ICG enable pin     +2,510.8 ps
+===================================  ==============
+
+Flip-flops and worst setup endpoint of every unit at the slow corner, from
+``timing/slack_by_unit.txt``:
+
+==================  ==========  ==========  ===========================================
+Unit                Flip-flops  Slack (ps)  Worst path
+==================  ==========  ==========  ===========================================
+``u_beam``          7,720       1,473.5     ``az1_tw_im_r`` to ``az2_ii_r`` (azimuth
+                                            twiddle product)
+``u_snap``          2,057       1,478.3     ``s2_im_r`` to ``s3_ir_r`` (calibration
+                                            multiply)
+``u_peak``          1,683       1,493.2     ``fit_step_r`` to ``f1_b_r`` (fit)
+``u_ctrl``          2,245       1,675.3     ``i_apb_paddr`` to ``queue_r``
+``u_fetch``         3,304       1,832.7     ``entry_left_r`` to ``entry_addr_r``
+ports                           2,054.9     a register to ``o_axi_wdata``
+``u_wr``            2,240       2,067.0     ``i_axi_wready`` to ``flagged_r``
+``u_clock_gate``                2,510.8     ``i_test_en`` to the ICG enable
+==================  ==========  ==========  ===========================================
+
+Flops are counted by instance name in the netlist, and 24 flops lost their
+names in mapping. The enable pin of the one clock gate is timed by
+``syn/timing.tcl`` as in Lhotse-ISAC, and its request comes from a flop in
+``u_ctrl``, so its worst path is the test enable from the port. One endpoint
+is unconstrained (``u_fetch.o_axi_rready``), whose input depends only on
+reset, for the same reason as the one in Lhotse-ISAC. No setup slack is
+negative, so no path is reported for an RTL fix.
+
 Gate-level simulation
 ---------------------
 
-Two make targets run the netlist of ``make synth``
-(``build/synth/results/asap7/lh_isac/base/1_2_yosys.v``, the mapped Verilog
-that Yosys writes) outside CI. ``NETLIST=<file>`` points them at another
-netlist, and they stop with a message if the file or ``FLOW_HOME`` is
-missing. Both print their run time and peak memory.
+Two make targets run a netlist of ``make synth`` outside CI. ``GATE_TOP``
+picks the block, ``lh_isac`` (the default build, and the default) or
+``lh_aoa``, and the netlist is the mapped Verilog that Yosys writes for it
+(``build/synth/results/asap7/lh_isac/base/1_2_yosys.v`` or
+``build/synth-lh_aoa/results/asap7/lh_aoa/base/1_2_yosys.v``).
+``NETLIST=<file>`` points them at another netlist, and they stop with a
+message if the file or ``FLOW_HOME`` is missing. They work in ``build/gate/``
+or ``build/gate-lh_aoa/``, and both print their run time and peak memory.
+
+Reset from X
+~~~~~~~~~~~~
 
 ``make gate-reset`` loads the netlist in Icarus with the platform's cell
 models (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files and
-``empty.v``) and our RAM models from ``dv/models/``. The testbench
-(``dv/gate/tb_gate_reset.sv``) leaves every flop and RAM word at X. It holds
-``i_rst_n`` low for 16 clocks (``GATE_RESET_CYCLES``) with every input idle:
-no stream beat or marker, AXI ``AWREADY``, ``WREADY`` and ``ARREADY`` high
-and no response, and no APB access. It then releases reset and checks the
-control outputs in the last four reset cycles and in the 32 cycles after
-release. Each must be 0 or 1, and where the specification gives a value it
-must have it:
+``empty.v``) and our RAM models from ``dv/models/``. The testbench leaves
+every flop and RAM word at X. It holds ``i_rst_n`` low for 16 clocks
+(``GATE_RESET_CYCLES``) with every input idle: no stream beat or marker,
+AXI ``AWREADY``, ``WREADY`` and ``ARREADY`` high and no response, and no
+APB access. It then releases reset and checks the control outputs in the
+last four reset cycles and in the cycles after release. Each must be 0 or 1,
+and where the specification gives a value it must have it. The test passes
+only when every one of these checks has run without an error.
+
+For Lhotse-ISAC (``dv/gate/tb_gate_reset.sv``) the outputs are checked in
+the 32 cycles after release, and ten APB reads then check ``ID``,
+``STATUS``, ``IRQ_STATUS``, ``FRAME_CFG``, ``CP_COUNT``, ``CFAR_CFG``,
+``CFAR_ALPHA``, ``SYM_DROPPED`` and the first two ``CP_TABLE`` entries
+against their reset values.
 
 =====================  ===========  ===========
 Output                 In reset     After reset
@@ -351,15 +416,46 @@ Output                 In reset     After reset
 ``o_irq``              known        0
 =====================  ===========  ===========
 
-Ten APB reads then check ``ID``, ``STATUS``, ``IRQ_STATUS``, ``FRAME_CFG``,
-``CP_COUNT``, ``CFAR_CFG``, ``CFAR_ALPHA``, ``SYM_DROPPED`` and the first two
-``CP_TABLE`` entries against their reset values. The test passes only when
-every one of these checks has run without an error.
+For the estimator (``make gate-reset GATE_TOP=lh_aoa``,
+``dv/gate/tb_aoa_gate_reset.sv``) the first APB read is offered in the
+first cycle after release, because the specification says that such an
+access is served normally. Twelve reads follow back to back, each of which
+must complete in its first access cycle with its reset value: ``ID``,
+``STATUS``, ``IRQ_STATUS``, ``IRQ_ENABLE``, ``CFG``, ``CAP``, both
+``ELEM_MAP`` words, ``CAL[0]``, ``CAL[15]``, ``JOBS_DONE`` and
+``AXI_ERRORS``. The control outputs are checked in each of the 48 cycles
+after release, while the reads run.
 
-``make gate-test`` runs one top-level test (``GATE_TEST``, by default
-``top_scene_m128``, with its arguments, seed and NumPy checks from
-``dv/top/test.mk``) on the netlist in Verilator. Verilator 5.052 needs two
-workarounds here:
+=====================  ===========  ===========
+Output                 In reset     After reset
+=====================  ===========  ===========
+``o_axi_awvalid``      0            0
+``o_axi_wvalid``       0            0
+``o_axi_arvalid``      0            0
+``o_axi_bready``       0            known
+``o_axi_rready``       0            known
+``o_apb_pready``       0            known
+``o_axi_wlast``        known        known
+``o_apb_pslverr``      known        known
+``o_irq``              known        0
+=====================  ===========  ===========
+
+One top-level test
+~~~~~~~~~~~~~~~~~~
+
+``make gate-test`` runs one top-level test (``GATE_TEST``) on the netlist
+in Verilator, with its arguments, seed and NumPy checks from
+``dv/top/test.mk`` or ``dv/aoa/test.mk``. The defaults are the shortest tests
+that take data through every unit with the results checked:
+
+* ``top_cfar_ca_m128`` for Lhotse-ISAC. One 128-symbol frame of the
+  three-target scene (about 490,000 clocks) is checked cell by cell against
+  the model, and its map and detection list are checked by NumPy.
+* ``aoa_errors`` for the estimator. Eleven jobs each get an error response
+  on one kind of access, and each is followed by a clean job (about 42,000
+  clocks). Every result entry and header is checked against the model.
+
+Verilator 5.052 needs two workarounds here:
 
 * It reads the UDP tables of the platform's flop and clock-gate models, but
   then a flop on the main clock samples the new value of a flop behind the
@@ -377,45 +473,80 @@ workarounds here:
 
 The testbench is then built in two steps, Verilator and then the C++
 compile with ``JOBS`` jobs, so that Verilator has released its memory before
-the compiler starts.
+the compiler starts. The C++ is left in many files of about 1 MB, one
+compiler job each, and compiled at ``-O1``, with the initialization code,
+which runs once, at ``-O0``. On one such file of the estimator, ``-O0`` took
+66 s and ``-O1`` 125 s. The earlier build grouped the C++ into 16 files at
+the default ``-Os``, and each took more than 3 GB in the compiler.
 
-The flattened netlist is renamed ``lh_isac_netlist``, and
-``dv/gate/lh_isac_gate.sv`` wraps it as ``lh_isac`` with the parameters of
-the RTL, failing at start unless they select the default build. The netlist
-has no internal hierarchy, so the testbench is built with ``LH_GATE``
-defined and without the files that reach inside ``lh_isac``. This leaves
-out the trace of the scheduler handshake (``+trace_from``), which is a
-debugging aid, the cover points of ``dv/cover/lh_isac_cover.sv``, and the
-bound properties of ``lh_ctrl_ctx``, ``lh_ingest`` and ``lh_ctdma``
-(``dv/formal/*_props_bind.sv``). The assertions inside the RTL are absent
-from the netlist as well. Every other check stays: the scoreboard against
-the model, the NumPy checks, the port rules of the testbench and the port
-invariants of ``lh_isac_invariants``, which bind to the wrapper.
+The flattened netlist is renamed ``<block>_netlist``, and
+``dv/gate/lh_isac_gate.sv`` or ``dv/gate/lh_aoa_gate.sv`` wraps it under the
+block's own name. The Lhotse-ISAC wrapper has the parameters of the RTL and
+fails at start unless they select the default build. That netlist has no
+internal hierarchy, so ``tb_isac`` is built with ``LH_GATE`` defined and
+without the files that reach inside ``lh_isac``. This leaves out the trace
+of the scheduler handshake (``+trace_from``), which is a debugging aid, the
+cover points of ``dv/cover/lh_isac_cover.sv``, and the bound properties of
+``dv/formal/*_props_bind.sv``. The assertions inside the RTL are absent from
+the netlist as well. Every other check stays: the scoreboard against the
+model, the NumPy checks, the port rules of the testbench and the port
+invariants of ``lh_isac_invariants``, which bind to the wrapper. The
+estimator's testbench ``tb_aoa`` does not reach inside ``lh_aoa`` and runs
+unchanged.
+
+Units kept by the synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_KEEP_UNITS=1`` sets the flow's ``SYNTH_KEEP_MODULES`` to
+the nine units of ``lh_isac``, which the flow's ``synth.tcl`` marks
+``keep_hierarchy`` before it flattens. Each unit then stays a module of the
+netlist, and ABC maps one unit at a time. ``gate-test`` reads such a
+netlist with its hierarchy and flattens it like a flat one.
+
+We meant to build each unit as a Verilator hierarchical block of its own.
+Verilator runs one process for each block, but each of them parses every
+source of the testbench, the whole flattened netlist included, before it
+keeps its own block. Parsing four copies of the estimator's flattened
+netlist (124 MB, about the size of the flat Lhotse-ISAC) took 5.3 GB, so
+three blocks built side by side would pass the 10 GB that a gate-level build
+may take on our shared machines. The build therefore stays flat.
 
 Results
 ~~~~~~~
 
-The figures below were measured on the netlist of the latest run in the
-table of the default build above (638,361 cells, 66,114 flops, 395 RAM
-macros, 3 clock gates). Times are wall clock on a machine shared with the
-CI suite and a layout.
+Times are wall clock on a machine shared with seven other builds and two
+layouts (a load average of about 25 on 8 cores during these runs). Peak
+memory is that of the largest single process, as ``/usr/bin/time`` reports
+it. The estimator's runs used the netlist of the estimator section above
+(172,114 cells).
 
-=====================  ==========================  ============  ===========  ========
-Target                 Step                        Time          Peak memory  Result
-=====================  ==========================  ============  ===========  ========
-``make gate-models``   both traces, 400 cycles     under 1 min   0.3 GB       pass
-``make gate-reset``    Icarus compile              2 min 7 s     6.3 GB
-``make gate-reset``    reset, 36 checked cycles    1 min 44 s    2.3 GB       pass
-                       and 10 register reads
-``make gate-test``     Yosys flatten               about 5 min   6.5 GB
-``make gate-test``     Verilator and C++ compile   stopped       8.5 GB
-                                                   after 80 min
-``make gate-test``     ``top_scene_m128``          not run
-=====================  ==========================  ============  ===========  ========
+====================================  ==========================  ============  ===========  ========
+Target                                Step                        Time          Peak memory  Result
+====================================  ==========================  ============  ===========  ========
+``make gate-models``                  both traces, 400 cycles     under 1 min                pass
+``make gate-reset GATE_TOP=lh_aoa``   Icarus compile              3 min 35 s    1.7 GB
+``make gate-reset GATE_TOP=lh_aoa``   reset, 52 checked cycles    2 min 30 s    0.6 GB       pass
+                                      and 12 register reads
+``make gate-test GATE_TOP=lh_aoa``    Yosys flatten               2 min 16 s    1.7 GB
+``make gate-test GATE_TOP=lh_aoa``    Verilator                   6 min 49 s    2.2 GB
+``make gate-test GATE_TOP=lh_aoa``    C++ compile, 107 files,     36 min 35 s   1.8 GB
+                                      3 jobs
+``make gate-test GATE_TOP=lh_aoa``    ``aoa_errors``, 41,800      46 s          0.1 GB       pass
+                                      clocks
+``GATE_TEST=aoa_scene``               ``aoa_scene``, 109,700      2 min 24 s    0.1 GB       pass
+                                      clocks, NumPy check
+====================================  ==========================  ============  ===========  ========
 
-The reset test also passes with a reset of four cycles
-(``GATE_RESET_CYCLES=4``, on the earlier netlist of the same build). The
-compile of ``make gate-test`` was stopped twice before it finished, once on
-an earlier netlist after 8 minutes of C++ and once on this one after 80
-minutes in all, so it has not yet run a test on any netlist, and its run time
-and result are open.
+The whole estimator build never held more than 2.2 GB at once. Its
+flattened netlist is 31 MB of Verilog and its C++ 90 MB. The netlist runs
+at about 0.75 ms of CPU a clock, and ``aoa_scene`` passes its NumPy check
+on it as well.
+
+For Lhotse-ISAC, ``make gate-reset`` passed on the netlist of the default
+build in the table above (638,361 cells), with a compile of 2 min 7 s at
+6.3 GB and a run of 1 min 44 s at 2.3 GB, and also with a reset of four
+cycles (``GATE_RESET_CYCLES=4``) on the earlier netlist of the same build.
+Two builds of ``make gate-test`` on flat netlists of that build, with the C++
+in 16 groups at ``-Os``, were stopped before they finished, once after
+8 minutes of C++ and once after 80 minutes in all at 8.5 GB (Yosys flatten
+about 5 minutes at 6.5 GB).
