@@ -506,10 +506,11 @@ netlist with its hierarchy and flattens it like a flat one.
 We meant to build each unit as a Verilator hierarchical block of its own.
 Verilator runs one process for each block, but each of them parses every
 source of the testbench, the whole flattened netlist included, before it
-keeps its own block. Parsing four copies of the estimator's flattened
-netlist (124 MB, about the size of the flat Lhotse-ISAC) took 5.3 GB, so
-three blocks built side by side would pass the 10 GB that a gate-level build
-may take on our shared machines. The build therefore stays flat.
+keeps its own block. A Verilator lint run on four copies of the estimator's
+flattened netlist (124 MB, and Lhotse-ISAC has 3.7 times the estimator's
+cells) had reached 5.3 GB when we stopped it after 10 minutes. Three blocks
+built side by side would therefore pass the 10 GB that we allow a
+gate-level build on the shared machines, so the build stays flat.
 
 Results
 ~~~~~~~
