@@ -538,7 +538,9 @@ Target                                Step                        Time          
                                       clocks, NumPy check
 ====================================  ==========================  ============  ===========  ========
 
-The whole estimator build never held more than 2.2 GB at once. Its
+The estimator's reset test also passes with a reset of four cycles
+(``GATE_RESET_CYCLES=4``). The whole estimator build never held more than
+2.2 GB at once. Its
 flattened netlist is 31 MB of Verilog and its C++ 90 MB. The netlist runs
 at about 0.75 ms of CPU a clock, and ``aoa_scene`` passes its NumPy check
 on it as well.
