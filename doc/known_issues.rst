@@ -46,10 +46,8 @@ Not yet run or not met
   burst. An APB access in that cycle is tested (``aoa_reset``).
 * The chain test of four Lhotse-ISAC blocks feeding the estimator is not yet
   written.
-* The estimator has no synthesis, layout or gate-level run yet. Its
-  beamformer alone is about 92,000 cells in a synthesis run made by hand to
-  the floorplan (doc/aoa_datapath.rst), so it will need a layout one module
-  further down.
+* The estimator has no layout figure yet (doc/layout.rst). Its synthesis
+  and gate-level runs pass (synthesis.rst).
 * The estimator's 30 mutation rows (M042 to M071) were run with
   ``make mutants MUTANTS=...`` on their own, not in a whole ``make ci``, so
   the CI time in the README does not include them yet. Their first run, with
