@@ -58,3 +58,8 @@ export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+# Hold repair aims 10 ps above zero. Repaired to exactly zero on the global
+# route's parasitics, a few macro data pins fell 1 to 2 ps short once the
+# detailed route was extracted.
+export HOLD_SLACK_MARGIN = 10
