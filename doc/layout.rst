@@ -84,6 +84,15 @@ density 0.55, and a 2 um halo around every RAM macro. The small units have
 many ports for their size (``lh_axi_mst`` has 1,142 pins around a die of
 39 um square).
 
+Hold margin. The flow repairs hold in clock tree synthesis and again after
+global route, on parasitics estimated from the global route. With the flow's
+default margin of zero the repair stopped exactly at zero, and the extraction
+after detailed route then put 17 macro data pins of the delay-feedback stage
+1.57 ps short at BC. ``HOLD_SLACK_MARGIN = 10`` (ps) in ``syn/config.mk``
+makes both repairs aim 10 ps above zero. The runs of ``lh_axi_mst``,
+``lh_mapx``, ``lh_ctrl``, ``lh_refdiv_lane`` and the first run of that
+stage were made before it was set.
+
 Units
 -----
 
@@ -118,7 +127,7 @@ Module and parameters                      Cells       Layout
 =========================================  ==========  ======================
 ``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      not yet laid out
 ``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, hold missed
-``lh_refdiv_lane``                         19,098      not yet laid out
+``lh_refdiv_lane``                         19,098      laid out
 =========================================  ==========  ======================
 
 The other modules of the five large units have not been sized yet.
@@ -130,6 +139,11 @@ routed with no router DRC violation, and setup slack is +1,709.8 ps at WC,
 but hold misses by 1.57 ps at BC on 17 endpoints, so the check fails. It had
 7,286 standard cells after layout (910.9 um²), 864.0 um² of macros, 41.5%
 utilization, and took 76.8 minutes at up to 4.03 GB.
+
+The divider lane ``lh_refdiv_lane`` (one of the four lanes of the reference
+divider, with its reciprocal table) passes every check, with the figures in
+the second results table below. It was laid out from the RTL before the
+channel map and the time stamp, which left the lane and its table unchanged.
 
 Results
 -------
@@ -157,6 +171,32 @@ run time                           41.1 min        48.4 min        93.6 min
 peak memory                        2.46 GB         4.31 GB         6.91 GB
 check                              passed          passed          passed
 =================================  ==============  ==============  ==============
+
+Modules below the large units, measured the same way:
+
+=================================  ==================
+Quantity                           ``lh_refdiv_lane``
+=================================  ==================
+cells after synthesis              19,098
+standard cells after layout        19,706
+RAM macros                         0
+standard-cell area                 2,453.3 um²
+macro area                         0
+utilization                        41.0%
+worst setup slack (WC)             +1,653.68 ps
+total negative setup slack         0
+worst hold slack (both corners)    +5.57 ps (WC)
+router DRC violations              0
+unrouted nets                      none
+run time                           31.4 min
+peak memory                        6.34 GB
+check                              passed
+=================================  ==================
+
+In ``lh_refdiv_lane`` the worst setup path runs from a length register of
+the normalisation (``len11_r``) to ``o_mant``, and the worst hold path from
+``i_ref[0]`` to its input register. The detailed router took 20 of the 31
+minutes.
 
 In ``lh_axi_mst`` the worst hold path runs from ``i_axi_rdata[116]``
 through its input buffer to the register of ``o_r_data[116]``, at the slow
