@@ -193,8 +193,8 @@ peak memory                        6.34 GB
 check                              passed
 =================================  ==================
 
-In ``lh_refdiv_lane`` the worst setup path runs from a length register of
-the normalisation (``len11_r``) to ``o_mant``, and the worst hold path from
+In ``lh_refdiv_lane`` the worst setup path runs from the bit length of the
+product (``len11_r``) through the final rounding shift to ``o_mant``, and the worst hold path from
 ``i_ref[0]`` to its input register. The detailed router took 20 of the 31
 minutes.
 
