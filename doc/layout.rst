@@ -87,8 +87,8 @@ many ports for their size (``lh_axi_mst`` has 1,142 pins around a die of
 Hold margin. The flow repairs hold in clock tree synthesis and again after
 global route, on parasitics estimated from the global route. With the flow's
 default margin of zero the repair stopped exactly at zero, and the extraction
-after detailed route then put 17 macro data pins of the delay-feedback stage
-1.57 ps short at BC. ``HOLD_SLACK_MARGIN = 10`` (ps) in ``syn/config.mk``
+after detailed route then left 17 endpoints of the delay-feedback stage up
+to 1.57 ps short at BC. ``HOLD_SLACK_MARGIN = 10`` (ps) in ``syn/config.mk``
 makes both repairs aim 10 ps above zero. The runs of ``lh_axi_mst``,
 ``lh_mapx``, ``lh_ctrl``, ``lh_refdiv_lane`` and the first run of that
 stage were made before it was set.
@@ -132,19 +132,6 @@ Module and parameters                      Cells       Layout
 
 The other modules of the five large units have not been sized yet.
 
-The delay-feedback stage of delay 128 (the first stage of the 256-point
-pair, with its delay line in 14 RAM macros) was laid out with
-``make pnr LH_UNIT=lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``. Every net was
-routed with no router DRC violation, and setup slack is +1,709.8 ps at WC,
-but hold misses by 1.57 ps at BC on 17 endpoints, so the check fails. It had
-7,286 standard cells after layout (910.9 um²), 864.0 um² of macros, 41.5%
-utilization, and took 76.8 minutes at up to 4.03 GB.
-
-The divider lane ``lh_refdiv_lane`` (one of the four lanes of the reference
-divider, with its reciprocal table) passes every check, with the figures in
-the second results table below. It was laid out from the RTL before the
-channel map and the time stamp, which left the lane and its table unchanged.
-
 Results
 -------
 
@@ -172,32 +159,6 @@ peak memory                        2.46 GB         4.31 GB         6.91 GB
 check                              passed          passed          passed
 =================================  ==============  ==============  ==============
 
-Modules below the large units, measured the same way:
-
-=================================  ==================
-Quantity                           ``lh_refdiv_lane``
-=================================  ==================
-cells after synthesis              19,098
-standard cells after layout        19,706
-RAM macros                         0
-standard-cell area                 2,453.3 um²
-macro area                         0
-utilization                        41.0%
-worst setup slack (WC)             +1,653.68 ps
-total negative setup slack         0
-worst hold slack (both corners)    +5.57 ps (WC)
-router DRC violations              0
-unrouted nets                      none
-run time                           31.4 min
-peak memory                        6.34 GB
-check                              passed
-=================================  ==================
-
-In ``lh_refdiv_lane`` the worst setup path runs from the bit length of the
-product (``len11_r``) through the final rounding shift to ``o_mant``, and the worst hold path from
-``i_ref[0]`` to its input register. The detailed router took 20 of the 31
-minutes.
-
 In ``lh_axi_mst`` the worst hold path runs from ``i_axi_rdata[116]``
 through its input buffer to the register of ``o_r_data[116]``, at the slow
 corner. Its 5 ps of slack is the clock skew between that register and the
@@ -217,3 +178,45 @@ control (DR25). The layout of ``lh_ingest`` was started after it and stopped
 unfinished. A second run on the RTL with the channel map and time stamp was
 stopped in detailed route, in the first iteration at 80% with 3,052
 violations left, after 95 minutes of detailed route at up to 12.6 GB.
+
+Modules below the large units
+-----------------------------
+
+These were measured the same way as the units above, with
+``LH_UNIT=<module>:<parameters>``. Both runs were made before the hold
+margin was set, and ``lh_refdiv_lane`` from the RTL before the channel map
+and the time stamp, which left the lane and its reciprocal table unchanged.
+
+=================================  =====================  ==================
+Quantity                           ``lh_fft_sdf_stage``   ``lh_refdiv_lane``
+                                   ``DELAY=128``
+=================================  =====================  ==================
+cells after synthesis              6,527                  19,098
+standard cells after layout        7,286                  19,706
+RAM macros                         14 (64x21)             0
+standard-cell area                 910.9 um²              2,453.3 um²
+macro area                         864.0 um²              0
+utilization                        41.5%                  41.0%
+worst setup slack (WC)             +1,709.80 ps           +1,653.68 ps
+total negative setup slack         0                      0
+worst hold slack (both corners)    -1.57 ps (BC)          +5.57 ps (WC)
+hold violations                    17                     0
+router DRC violations              0                      0
+unrouted nets                      none                   none
+run time                           76.8 min               31.4 min
+peak memory                        4.03 GB                6.34 GB
+check                              failed (hold)          passed
+=================================  =====================  ==================
+
+In ``lh_refdiv_lane`` the worst setup path runs from the bit length of the
+product (``len11_r``) through the final rounding shift to ``o_mant``, and
+the worst hold path from ``i_ref[0]`` to its input register. The detailed
+router took 20 of the 31 minutes.
+
+The delay-feedback stage of delay 128 is the first stage of the 256-point
+pair, with ``TRIVIAL=0`` and its delay line in 14 RAM macros. The worst of
+its 17 hold violations runs at BC from a register of the delay line's high
+word to ``wd_in[13]`` of a 64 x 21 macro, whose library hold time is 50 ps.
+After global route the flow had found 18 endpoints short of hold and
+repaired them with a margin of zero, so the small change of parasitics
+after the detailed route was enough to put them back below zero.
