@@ -220,3 +220,39 @@ word to ``wd_in[13]`` of a 64 x 21 macro, whose library hold time is 50 ps.
 After global route the flow had found 18 endpoints short of hold and
 repaired them with a margin of zero, so the small change of parasitics
 after the detailed route was enough to put them back below zero.
+
+Estimator
+---------
+
+The estimator ``lh_aoa`` is laid out from the same ``syn/config.mk`` and
+SDC, which read ``rtl/lh_aoa.f`` instead of ``rtl/lh_isac.f`` for every top
+whose name starts with ``lh_aoa``. The ports of the estimator and of its
+units get the same minimum and maximum delays as those of Lhotse-ISAC. The
+whole estimator has 172,114 cells after synthesis (``make synth
+SYNTH_TOP=lh_aoa``, on the RTL before the beamformer was split), so it is
+laid out unit by unit like Lhotse-ISAC.
+
+The beamformer is over the limit. Its two stages are the two instances of
+the dot-product module ``lh_aoa_dot``, which are laid out instead, one run
+for each parameter set. The rest of the beamformer (the azimuth buffer of
+5,120 flops, its read multiplexers and the control) has no layout of its
+own, because a run always takes a module with everything below it.
+
+Cells after synthesis, from ``make pnr PNR_STOP=synth`` with the unit as
+``LH_UNIT``:
+
+=======================================  ======  ================
+Unit                                     Cells   Layout
+=======================================  ======  ================
+``lh_aoa_ctrl``                          11,482  not yet laid out
+``lh_aoa_fetch``                         18,732  not yet laid out
+``lh_aoa_snap``                          17,786  started
+``lh_aoa_beam``                          92,169  over the limit
+``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``  30,376  not yet laid out
+``lh_aoa_peak``                          21,670  started
+=======================================  ======  ================
+
+The count of ``lh_aoa_beam`` is that of the synthesis in the estimator's
+datapath description, made by hand before the split. The first
+``lh_aoa_dot`` is the azimuth stage and the second the elevation stage.
+
