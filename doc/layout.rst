@@ -241,16 +241,18 @@ own, because a run always takes a module with everything below it.
 Cells after synthesis, from ``make pnr PNR_STOP=synth`` with the unit as
 ``LH_UNIT``:
 
-=======================================  ======  ================
-Unit                                     Cells   Layout
-=======================================  ======  ================
-``lh_aoa_ctrl``                          11,482  not yet laid out
-``lh_aoa_fetch``                         18,732  not yet laid out
-``lh_aoa_snap``                          17,786  started
-``lh_aoa_beam``                          92,169  over the limit
-``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``  30,376  not yet laid out
-``lh_aoa_peak``                          21,670  started
-=======================================  ======  ================
+========================================  ======  ================
+Unit                                      Cells   Layout
+========================================  ======  ================
+``lh_aoa_ctrl``                           11,482  not yet laid out
+``lh_aoa_fetch``                          18,732  not yet laid out
+``lh_aoa_snap``                           17,786  started
+``lh_aoa_beam``                           92,169  over the limit
+``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``   30,376  not yet laid out
+``lh_aoa_dot:IN_W=20,OUT_W=22,TAG_W=68``  33,591  not yet laid out
+``lh_aoa_peak``                           21,670  started
+``lh_aoa_wr``                             13,947  not yet laid out
+========================================  ======  ================
 
 The count of ``lh_aoa_beam`` is that of the synthesis in the estimator's
 datapath description, made by hand before the split. The first
