@@ -84,6 +84,15 @@ density 0.55, and a 2 um halo around every RAM macro. The small units have
 many ports for their size (``lh_axi_mst`` has 1,142 pins around a die of
 39 um square).
 
+Hold margin. The flow repairs hold in clock tree synthesis and again after
+global route, on parasitics estimated from the global route. With the flow's
+default margin of zero the repair stopped exactly at zero, and the extraction
+after detailed route then left 17 endpoints of the delay-feedback stage up
+to 1.57 ps short at BC. ``HOLD_SLACK_MARGIN = 10`` (ps) in ``syn/config.mk``
+makes both repairs aim 10 ps above zero. The runs of ``lh_axi_mst``,
+``lh_mapx``, ``lh_ctrl``, ``lh_refdiv_lane`` and the first run of that
+stage were made before it was set.
+
 Units
 -----
 
@@ -118,18 +127,10 @@ Module and parameters                      Cells       Layout
 =========================================  ==========  ======================
 ``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      not yet laid out
 ``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, hold missed
-``lh_refdiv_lane``                         19,098      not yet laid out
+``lh_refdiv_lane``                         19,098      laid out
 =========================================  ==========  ======================
 
 The other modules of the five large units have not been sized yet.
-
-The delay-feedback stage of delay 128 (the first stage of the 256-point
-pair, with its delay line in 14 RAM macros) was laid out with
-``make pnr LH_UNIT=lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``. Every net was
-routed with no router DRC violation, and setup slack is +1,709.8 ps at WC,
-but hold misses by 1.57 ps at BC on 17 endpoints, so the check fails. It had
-7,286 standard cells after layout (910.9 um²), 864.0 um² of macros, 41.5%
-utilization, and took 76.8 minutes at up to 4.03 GB.
 
 Results
 -------
@@ -177,3 +178,83 @@ control (DR25). The layout of ``lh_ingest`` was started after it and stopped
 unfinished. A second run on the RTL with the channel map and time stamp was
 stopped in detailed route, in the first iteration at 80% with 3,052
 violations left, after 95 minutes of detailed route at up to 12.6 GB.
+
+Modules below the large units
+-----------------------------
+
+These were measured the same way as the units above, with
+``LH_UNIT=<module>:<parameters>``. Both runs were made before the hold
+margin was set, and ``lh_refdiv_lane`` from the RTL before the channel map
+and the time stamp, which left the lane and its reciprocal table unchanged.
+
+=================================  =====================  ==================
+Quantity                           ``lh_fft_sdf_stage``   ``lh_refdiv_lane``
+                                   ``DELAY=128``
+=================================  =====================  ==================
+cells after synthesis              6,527                  19,098
+standard cells after layout        7,286                  19,706
+RAM macros                         14 (64x21)             0
+standard-cell area                 910.9 um²              2,453.3 um²
+macro area                         864.0 um²              0
+utilization                        41.5%                  41.0%
+worst setup slack (WC)             +1,709.80 ps           +1,653.68 ps
+total negative setup slack         0                      0
+worst hold slack (both corners)    -1.57 ps (BC)          +5.57 ps (WC)
+hold violations                    17                     0
+router DRC violations              0                      0
+unrouted nets                      none                   none
+run time                           76.8 min               31.4 min
+peak memory                        4.03 GB                6.34 GB
+check                              failed (hold)          passed
+=================================  =====================  ==================
+
+In ``lh_refdiv_lane`` the worst setup path runs from the bit length of the
+product (``len11_r``) through the final rounding shift to ``o_mant``, and
+the worst hold path from ``i_ref[0]`` to its input register. The detailed
+router took 20 of the 31 minutes.
+
+The delay-feedback stage of delay 128 is the first stage of the 256-point
+pair, with ``TRIVIAL=0`` and its delay line in 14 RAM macros. The worst of
+its 17 hold violations runs at BC from a register of the delay line's high
+word to ``wd_in[13]`` of a 64 x 21 macro, whose library hold time is 50 ps.
+After global route the flow had found 18 endpoints short of hold and
+repaired them with a margin of zero, so the small change of parasitics
+after the detailed route was enough to put them back below zero.
+
+Estimator
+---------
+
+The estimator ``lh_aoa`` is laid out from the same ``syn/config.mk`` and
+SDC, which read ``rtl/lh_aoa.f`` instead of ``rtl/lh_isac.f`` for every top
+whose name starts with ``lh_aoa``. The ports of the estimator and of its
+units get the same minimum and maximum delays as those of Lhotse-ISAC. The
+whole estimator has 172,114 cells after synthesis (``make synth
+SYNTH_TOP=lh_aoa``, on the RTL before the beamformer was split), so it is
+laid out unit by unit like Lhotse-ISAC.
+
+The beamformer is over the limit. Its two stages are the two instances of
+the dot-product module ``lh_aoa_dot``, which are laid out instead, one run
+for each parameter set. The rest of the beamformer (the azimuth buffer of
+5,120 flops, its read multiplexers and the control) has no layout of its
+own, because a run always takes a module with everything below it.
+
+Cells after synthesis, from ``make pnr PNR_STOP=synth`` with the unit as
+``LH_UNIT``:
+
+========================================  ======  ================
+Unit                                      Cells   Layout
+========================================  ======  ================
+``lh_aoa_ctrl``                           11,482  not yet laid out
+``lh_aoa_fetch``                          18,732  not yet laid out
+``lh_aoa_snap``                           17,786  started
+``lh_aoa_beam``                           92,169  over the limit
+``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``   30,376  not yet laid out
+``lh_aoa_dot:IN_W=20,OUT_W=22,TAG_W=68``  33,591  not yet laid out
+``lh_aoa_peak``                           21,670  started
+``lh_aoa_wr``                             13,947  not yet laid out
+========================================  ======  ================
+
+The count of ``lh_aoa_beam`` is that of the synthesis in the estimator's
+datapath description, made by hand before the split. The first
+``lh_aoa_dot`` is the azimuth stage and the second the elevation stage.
+
