@@ -75,31 +75,71 @@ task automatic test_reenable_pending();  /*verilator no_inline_task*/
   check_counters(2 * M, 2, 0, 0);
 endtask
 
-// ENABLE is cleared during the frame, as every run does, and the reference of
-// the last symbol is held until channel 0 has accepted the frame's last
-// sample. Its packet then arrives while the framer has gone idle and the
-// symbol is still on its way to the transforms. The symbol was framed and
-// waits for its reference, so the packet must be kept and the frame is exact.
+// ENABLE is cleared during the frame, as every run does, so the framer goes
+// idle after the frame's last sample while that symbol is still on its way to
+// the transforms. The last reference of the run is held until every channel
+// has taken the beat with the frame's last sample, and then released a set
+// number of cycles later. One run is made for each delay from +delay_from to
+// +delay_to, so that the packets sweep the cycles after the frame end. The
+// last symbol was framed and waits for its reference, so every packet must be
+// kept and every frame is exact with no drop.
 task automatic test_enable_last_ref();  /*verilator no_inline_task*/
   localparam int M = 128;
+  int delay_from;
+  int delay_to;
+  int runs;
+  int beats_before;
   lh_scene scene;
   longint last_sample;
+  longint complete_cycle;
+  longint arrival;
+  longint latency;
+  longint first_latency;
 
+  if (!$value$plusargs("delay_from=%d", delay_from)) delay_from = 0;
+  if (!$value$plusargs("delay_to=%d", delay_to)) delay_to = delay_from;
   start_block();
-  scene = standard_scene(45);
-  u_mapper_a.hold_from = M - 1;
-  u_mapper_a.hold = 1'b1;
-  fork
-    run_frames(scene, '{M}, '{0}, 1'b0, 1'b0);
-    begin
-      wait (frames.size() > 0 && frames[0].marker_cycle >= 0);
-      last_sample = first_useful_sample(scene, M - 1) + FFT_N - 1;
-      wait_sample(last_sample);
-      $display("cycle %0d: last sample accepted, last reference released", cycle);
-      u_mapper_a.hold = 1'b0;
+
+  // The held packet must leave a fixed time after its release
+  u_mapper_a.stall_percent = 0;
+
+  runs = 0;
+  for (int delay = delay_from; delay <= delay_to; delay++) begin
+    scene = standard_scene(45 + delay);
+    u_mapper_a.hold_from = M - 1;
+    u_mapper_a.hold = 1'b1;
+    beats_before = marker_beats_seen;
+    complete_cycle = -1;
+    fork
+      run_frames(scene, '{M}, '{0}, 1'b0, 1'b0);
+      begin
+        // One more edge, so that the joined beats of the last run are gone
+        wait (marker_beats_seen > beats_before);
+        @(posedge clk);
+        last_sample = first_useful_sample(scene, M - 1) + FFT_N - 1;
+        wait_sample(last_sample);
+        complete_cycle = sample_cycle(last_sample);
+        repeat (delay) @(posedge clk);
+        u_mapper_a.hold = 1'b0;
+      end
+    join
+    u_mapper_a.hold_from = -1;
+    runs++;
+    wait_frames_checked(DRAIN_LIMIT);
+    check_counters(runs * M, 0, 0, 0);
+
+    // Where the last packet met the port
+    if (ref_first_cycle.size() != M) begin
+      fail($sformatf("%0d reference packets in the run, expected %0d", ref_first_cycle.size(), M));
+      continue;
     end
-  join
-  u_mapper_a.hold_from = -1;
-  wait_frames_checked(DRAIN_LIMIT);
-  check_counters(M, 0, 0, 0);
+    arrival = ref_first_cycle[M-1];
+    latency = arrival - complete_cycle - delay;
+    $display("cycle %0d: delay %0d, last sample on every channel at %0d, last reference at +%0d",
+             cycle, delay, complete_cycle, arrival - complete_cycle);
+    if (delay == delay_from) first_latency = latency;
+    else if (latency != first_latency)
+      fail($sformatf("last reference %0d cycles after its release, %0d in the first run", latency,
+                     first_latency));
+  end
 endtask
