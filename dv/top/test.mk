@@ -111,13 +111,19 @@ top_abort_start_window_ARGS := +test=top_abort_start_window
 top_abort_start_window_SEED := 19
 top_abort_start_window_TIMEOUT := 3600
 
-# ENABLE cleared during the frame and the last reference sent after the frame's
-# last sample: the last symbol is processed and the frame is exact
-TESTS += top_enable_last_ref
-top_enable_last_ref_TOP := tb_isac
-top_enable_last_ref_ARGS := +test=top_enable_last_ref
-top_enable_last_ref_SEED := 21
-top_enable_last_ref_TIMEOUT := 1200
+# ENABLE cleared during the frame and the last reference released 0 to 12 cycles
+# after the frame's last beat on every channel, one run per delay and a few runs
+# per simulation: the last symbol is processed and every frame is exact
+ENABLE_LAST_REF_TESTS := top_enable_last_ref top_enable_last_ref_d4 top_enable_last_ref_d7 \
+  top_enable_last_ref_d10
+TESTS += $(ENABLE_LAST_REF_TESTS)
+$(foreach t,$(ENABLE_LAST_REF_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_SEED := 21)$(eval \
+  $(t)_TIMEOUT := 1800))
+top_enable_last_ref_ARGS := +test=top_enable_last_ref +delay_from=0 +delay_to=3
+top_enable_last_ref_d4_ARGS := +test=top_enable_last_ref +name=top_enable_last_ref_d4 +delay_from=4 +delay_to=6
+top_enable_last_ref_d7_ARGS := +test=top_enable_last_ref +name=top_enable_last_ref_d7 +delay_from=7 +delay_to=9
+top_enable_last_ref_d10_ARGS := +test=top_enable_last_ref +name=top_enable_last_ref_d10 +delay_from=10 \
+  +delay_to=12
 
 # Second scenes (other target positions, phases and noise) with other memory timing,
 # checked against the model, and against NumPy where the test writes its frames out
@@ -185,7 +191,7 @@ top_cfar0_scene_POST := $(PYTHON) dv/scripts/check_map.py $(BUILD)/results/top_c
 # Every test on a build with the detector dumps the detector input of each
 # checked frame, and NumPy recomputes the detections
 GAP_TESTS := top_late_ref_max top_frame_skip top_zero_scale_blank top_zero_scale_blank_chan top_abort_idle top_abort_start top_abort_bank top_abort_tokens \
-  top_reenable_pending top_abort_start_window top_enable_last_ref $(SEED2_TESTS)
+  top_reenable_pending top_abort_start_window $(ENABLE_LAST_REF_TESTS) $(SEED2_TESTS)
 $(foreach t,$(TOP_TESTS) top_fast_mem top_slow_mem $(GAP_TESTS) $(CFAR_TESTS) top_nomap_scene,$(eval $(t)_POST := \
   $(if $($(t)_POST),$($(t)_POST) && )$(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
 

@@ -95,13 +95,21 @@ task automatic test_enable_last_ref();  /*verilator no_inline_task*/
   longint arrival;
   longint latency;
   longint first_latency;
+  bit short_before_last;
+  int drops_per_run;
 
   if (!$value$plusargs("delay_from=%d", delay_from)) delay_from = 0;
   if (!$value$plusargs("delay_to=%d", delay_to)) delay_to = delay_from;
+  short_before_last = $test$plusargs("short_before_last");
   start_block();
 
   // The held packet must leave a fixed time after its release
   u_mapper_a.stall_percent = 0;
+
+  // With +short_before_last the packet of symbol M - 2 ends a beat early, so
+  // that symbol is dropped and the transforms have nothing left to do when the
+  // frame ends. Otherwise they may still be busy with symbol M - 2 then.
+  drops_per_run = short_before_last ? 1 : 0;
 
   runs = 0;
   for (int delay = delay_from; delay <= delay_to; delay++) begin
@@ -110,6 +118,10 @@ task automatic test_enable_last_ref();  /*verilator no_inline_task*/
     u_mapper_a.hold = 1'b1;
     beats_before = marker_beats_seen;
     complete_cycle = -1;
+    if (short_before_last) begin
+      u_mapper_a.short_symbols = '{M - 2};
+      model_drops = '{M - 2};
+    end
     fork
       run_frames(scene, '{M}, '{0}, 1'b0, 1'b0);
       begin
@@ -124,9 +136,11 @@ task automatic test_enable_last_ref();  /*verilator no_inline_task*/
       end
     join
     u_mapper_a.hold_from = -1;
+    u_mapper_a.short_symbols.delete();
+    model_drops.delete();
     runs++;
     wait_frames_checked(DRAIN_LIMIT);
-    check_counters(runs * M, 0, 0, 0);
+    check_counters(runs * M, runs * drops_per_run, 0, runs * drops_per_run);
 
     // Where the last packet met the port
     if (ref_first_cycle.size() != M) begin
