@@ -113,17 +113,20 @@ top_abort_start_window_TIMEOUT := 3600
 
 # ENABLE cleared during the frame and the last reference released 0 to 12 cycles
 # after the frame's last beat on every channel, one run per delay and a few runs
-# per simulation: the last symbol is processed and every frame is exact
+# per simulation. A short packet drops the symbol before the last, so that the
+# transforms are idle at the frame end. The last symbol must still be processed.
 ENABLE_LAST_REF_TESTS := top_enable_last_ref top_enable_last_ref_d4 top_enable_last_ref_d7 \
   top_enable_last_ref_d10
 TESTS += $(ENABLE_LAST_REF_TESTS)
 $(foreach t,$(ENABLE_LAST_REF_TESTS),$(eval $(t)_TOP := tb_isac)$(eval $(t)_SEED := 21)$(eval \
   $(t)_TIMEOUT := 1800))
-top_enable_last_ref_ARGS := +test=top_enable_last_ref +delay_from=0 +delay_to=3
-top_enable_last_ref_d4_ARGS := +test=top_enable_last_ref +name=top_enable_last_ref_d4 +delay_from=4 +delay_to=6
-top_enable_last_ref_d7_ARGS := +test=top_enable_last_ref +name=top_enable_last_ref_d7 +delay_from=7 +delay_to=9
+top_enable_last_ref_ARGS := +test=top_enable_last_ref +delay_from=0 +delay_to=3 +short_before_last
+top_enable_last_ref_d4_ARGS := +test=top_enable_last_ref +name=top_enable_last_ref_d4 +delay_from=4 +delay_to=6 \
+  +short_before_last
+top_enable_last_ref_d7_ARGS := +test=top_enable_last_ref +name=top_enable_last_ref_d7 +delay_from=7 +delay_to=9 \
+  +short_before_last
 top_enable_last_ref_d10_ARGS := +test=top_enable_last_ref +name=top_enable_last_ref_d10 +delay_from=10 \
-  +delay_to=12
+  +delay_to=12 +short_before_last
 
 # Second scenes (other target positions, phases and noise) with other memory timing,
 # checked against the model, and against NumPy where the test writes its frames out
