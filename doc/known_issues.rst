@@ -115,12 +115,25 @@ Open points
   pending" at the top level, so its name says less than it carries.
 * The top-level testbench and the gap tests each keep a watch of the marker
   beat on the receive ports, written twice.
-* ``top_enable_last_ref`` (``ENABLE`` cleared during a frame, the last
-  reference delivered in the cycles after the frame end) passes on the fixed
-  RTL with the map checked against the model. It also passes on the RTL
-  before the fix (today's testbench, with the framer busy flag taken out of
-  ``lh_ingest`` and the old busy and running terms restored in ``lh_isac``,
-  seed 21), so it does not show the fix. Its last packet evidently misses the
-  window of about six cycles after the framer goes idle that the fix closes,
-  and the test has not yet been changed to aim at that window. The busy flag
-  itself is checked by the ingest unit tests.
+* ``top_enable_last_ref`` clears ``ENABLE`` during the frame and releases the
+  last reference packet 0 to 12 cycles after every channel has taken the beat
+  with the frame's last sample, one run per delay (its first beat reaches the
+  port 2 cycles after the release). On the RTL before the framer busy flag
+  (today's testbench, the flag taken out of ``lh_ingest`` and
+  ``lh_ingest_queue`` and the old busy and running terms restored in
+  ``lh_isac``, built without coverage outside the repository, seed 21) every
+  delay from 0 to 12 still passed. We take this to mean that the transforms
+  were still busy with the symbol before the last at the frame end, which kept
+  the reference store active. The test therefore drops that symbol with a
+  short packet (``+short_before_last``), and each run expects one drop and one
+  reference error. With it, delays 2, 5 and 8 fail on the RTL before the fix,
+  because the last symbol is dropped as well (``SYM_DROPPED`` 2, expected 1)
+  and 23 to 32 map cells fall outside the bound. The other delays were not
+  run there. On today's RTL with coverage, ``top_enable_last_ref``,
+  ``top_enable_last_ref_d4`` and ``top_enable_last_ref_d7`` (delays 0 to 9)
+  pass with every map checked against the model and the detections confirmed
+  by ``check_cfar.py``, at 80 to 115 CPU seconds each.
+  ``top_enable_last_ref_d10`` (delays 10 to 12) was started but had not
+  finished when this was written. The variant without the short packet is no
+  longer in the suite. The busy flag itself is checked by the ingest unit
+  tests.
