@@ -130,10 +130,9 @@ Open points
   because the last symbol is dropped as well (``SYM_DROPPED`` 2, expected 1)
   and 23 to 32 map cells fall outside the bound. The other delays were not
   run there. On today's RTL with coverage, ``top_enable_last_ref``,
-  ``top_enable_last_ref_d4`` and ``top_enable_last_ref_d7`` (delays 0 to 9)
-  pass with every map checked against the model and the detections confirmed
-  by ``check_cfar.py``, at 80 to 115 CPU seconds each.
-  ``top_enable_last_ref_d10`` (delays 10 to 12) was started but had not
-  finished when this was written. The variant without the short packet is no
+  ``top_enable_last_ref_d4``, ``top_enable_last_ref_d7`` and
+  ``top_enable_last_ref_d10`` (delays 0 to 12) pass with every map checked
+  against the model and the detections confirmed by ``check_cfar.py``, at 80
+  to 115 CPU seconds each. The variant without the short packet is no
   longer in the suite. The busy flag itself is checked by the ingest unit
   tests.
