@@ -72,6 +72,17 @@ Not yet run or not met
 Open points
 -----------
 
+* The fetch proofs (``aoa_fetch_pairing``, ``aoa_fetch_progress``) pass by
+  k-induction at depth 8 with lemmas on the unit's internal FIFOs, counters
+  and state codes. No cover run has shown that the harness can reach the
+  watched element record, and the planted faults of the pairing proof were
+  caught by lemmas in the induction step, not by the pairing property on a
+  trace from reset. The lemmas copy the unit's state encodings, so a change
+  to the internals of ``lh_aoa_fetch`` needs them updated.
+* ``dv/mutants_waived.txt`` holds three waivers: M003 and M018 among the
+  Lhotse-ISAC rows and M043 among the estimator's rows, at most two for each
+  block.
+
 * The top-level testbench compiles its tasks as functions of their own and
   turns off Verilator's ``IMPURE`` warning, which says that such a function
   may see module variables scheduled differently from another simulator.
