@@ -11,19 +11,20 @@ Not yet run or not met
   synthesis. ``lh_axi_mst``, ``lh_mapx`` and ``lh_ctrl`` pass every check
   (doc/layout.rst), ``lh_mapx`` on its RTL before the channel map. The five
   larger units (``lh_ctdma`` 56,428 cells, ``lh_refdiv`` 89,052, ``lh_cfar``
-  112,111, ``lh_doppler`` 144,051, ``lh_xform`` 194,684) are now laid out one
-  module further down, with ``LH_UNIT=<module>:<parameters>``. Sized so far
-  with ``PNR_STOP=synth``: the rotator ``lh_fft_rotator`` of a 256-point
-  span 34,857 cells, the delay-feedback stage ``lh_fft_sdf_stage`` of delay
-  128 6,527, the divider lane ``lh_refdiv_lane`` 19,098. The second layout
-  of ``lh_ingest`` (24,115 cells) was stopped in detailed route, in the
-  first iteration at 80% with 3,052 violations left, after 95 minutes of
-  detailed route at up to 12.6 GB on a machine shared with the test suite,
-  so ``lh_ingest`` has no layout figure after two attempts. The layout of
-  that delay-feedback stage routes clean and meets setup (+1,709.8 ps) but
-  misses hold by 1.57 ps at BC on 17 endpoints (first attempt). The other
-  modules have not been sized or laid out. The clock
-  gates are therefore not yet checked in layout.
+  112,111, ``lh_doppler`` 144,051, ``lh_xform`` 194,684) are laid out one
+  module further down, with ``LH_UNIT=<module>:<parameters>``. Of these the
+  divider lane ``lh_refdiv_lane`` (19,098 cells) passes. The delay-feedback
+  stage ``lh_fft_sdf_stage`` of delay 128 (6,527 cells) routes clean and
+  meets setup (+1,709.8 ps) but missed hold by 1.57 ps at BC on 17 endpoints
+  in its first attempt. The flow now repairs hold with a 10 ps margin, and
+  the second attempt has not been run. The rotator ``lh_fft_rotator`` of a
+  256-point span (34,857 cells) has not been laid out, and the other modules
+  have not been sized or laid out. The second layout of ``lh_ingest``
+  (24,115 cells) was stopped in detailed route, in the first iteration at
+  80% with 3,052 violations left, after 95 minutes of detailed route at up
+  to 12.6 GB on a machine shared with the test suite, so ``lh_ingest`` has
+  no layout figure after two attempts. The clock gates are therefore not
+  yet checked in layout.
 * The final report of the flow gives the worst hold path over both corners
   together, so the hold figure is an exact fast-corner figure only where that
   path is at the fast corner.
@@ -37,10 +38,18 @@ Not yet run or not met
   burst. An APB access in that cycle is tested (``aoa_reset``).
 * The chain test of four Lhotse-ISAC blocks feeding the estimator is not yet
   written.
-* The estimator has no proofs, mutation rows, synthesis, layout or
-  gate-level run yet. Its beamformer alone is about 92,000 cells in a
-  synthesis run made by hand to the floorplan (doc/aoa_datapath.rst), so it
-  will need a layout one module further down.
+* The estimator has no proofs, mutation rows or gate-level run yet.
+* The estimator (172,114 cells after synthesis) is laid out unit by unit,
+  and its beamformer (about 92,000 cells) as its two ``lh_aoa_dot``
+  instances (30,376 and 33,591 cells). The layout of
+  ``lh_aoa_snap`` (17,786 cells) is in detailed route. The layout of
+  ``lh_aoa_peak`` (21,670 cells) was stopped in the first iteration of
+  detailed route, at 20% with no violation, after 135 minutes on a machine
+  shared with the test suite. Its timing after global route was +1,380.6 ps
+  setup at WC and +10.2 ps hold at BC. ``lh_aoa_ctrl``, ``lh_aoa_fetch``,
+  ``lh_aoa_wr`` and both ``lh_aoa_dot`` instances have not been laid out,
+  and the rest of the beamformer (the azimuth buffer, its read multiplexers
+  and the control) has no layout of its own.
 * The channel map's reorder buffers are eight flop arrays of 4,096 bits
   (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
   a macro. No synthesis or layout has been run on the map export with them.

@@ -241,20 +241,39 @@ own, because a run always takes a module with everything below it.
 Cells after synthesis, from ``make pnr PNR_STOP=synth`` with the unit as
 ``LH_UNIT``:
 
-========================================  ======  ================
+=========================================  ======  =========================
 Unit                                      Cells   Layout
-========================================  ======  ================
+========================================  ======  =========================
 ``lh_aoa_ctrl``                           11,482  not yet laid out
 ``lh_aoa_fetch``                          18,732  not yet laid out
-``lh_aoa_snap``                           17,786  started
+``lh_aoa_snap``                           17,786  in detailed route
 ``lh_aoa_beam``                           92,169  over the limit
 ``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``   30,376  not yet laid out
 ``lh_aoa_dot:IN_W=20,OUT_W=22,TAG_W=68``  33,591  not yet laid out
-``lh_aoa_peak``                           21,670  started
+``lh_aoa_peak``                           21,670  stopped in detailed route
 ``lh_aoa_wr``                             13,947  not yet laid out
-========================================  ======  ================
+========================================  ======  =========================
 
 The count of ``lh_aoa_beam`` is that of the synthesis in the estimator's
 datapath description, made by hand before the split. The first
 ``lh_aoa_dot`` is the azimuth stage and the second the elevation stage.
+
+We started with the units that hold the multipliers and the worst paths of
+the synthesis, the snapshot unit (the 16 x 16 calibration product) and the
+peak unit (the beam power square and the fit). Both ran at the lowest
+priority beside test suites and synthesis runs, with a load average above
+20 on the 8 cores.
+
+The layout of ``lh_aoa_peak`` was stopped after 135 minutes, in the first
+iteration of detailed route at 20% with no violation, to leave its cores
+to the snapshot unit, which was further along. Up to global route it
+took 114 minutes at up to 0.87 GB, 20 of them in macro placement of its 16
+power RAM macros (64 x 22) and 31 in global placement, and detailed route
+had reached 4.76 GB. After global route and the hold repair (94 endpoints
+and 119 buffers in clock tree synthesis, 19 and 16 after global route) the
+worst setup slack was +1,380.6 ps at WC, from the fit step counter
+``fit_step_r`` to the fit register ``f1_b_r``, and the worst hold slack
++10.2 ps at BC, from ``p3_power_r`` to the write data of a power RAM macro.
+These are not sign-off figures, because they use the global route's
+parasitics.
 

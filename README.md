@@ -104,7 +104,7 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | Model against a double-precision NumPy beamscan | within the bounds of `dv/scripts/check_aoa.py` | pass on 582 and 422 cells | `make run-aoa_model`, `make run-aoa_scene` |
 
 The closure of the estimator (its coverage figure and cover points, proofs,
-mutation rows, synthesis, layout and gate-level runs) and the chain test of
+mutation rows and gate-level runs, and the layout of most of its units) and the chain test of
 four Lhotse-ISAC blocks feeding it have not been run yet (see the known
 issues).
 
@@ -134,15 +134,16 @@ prints the CPU time of its builds and runs, the largest first.
 | `make coverage` | `make test`, then line, branch and cover-point figures of `rtl/` against 90%, exclusions in `dv/coverage_exclusions.txt` (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
-| `make pnr` | layout of the units within 40,000 cells (`LH_UNIT=<unit or list>`), then `syn/pnr_check.py` on the flow's reports, by hand (40 to 50 minutes a small unit) |
+| `make pnr` | layout of the units within 40,000 cells, or of any module of either block with its parameters (`LH_UNIT="<module>[:P=V,...] ..."`), then `syn/pnr_check.py` on the flow's reports, by hand (30 minutes to over two hours a unit) |
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and `top_scene_m128` on the netlist in Verilator, by hand |
 
 The three shipped builds are the default (detector and map export), `CFAR_EN = 0`
 and `MAP_EXPORT_EN = 0`. The default build has 638,361 cells after
-synthesis, so `make pnr` lays it out unit by unit and only the units within
-40,000 cells (`lh_axi_mst`, `lh_mapx`, `lh_ctrl`, `lh_ingest`). The other
-units have no size parameters of their own and are not laid out (see
-`doc/layout.rst` and the known issues).
+synthesis, so `make pnr` lays it out unit by unit, by default the units
+within 40,000 cells (`lh_axi_mst`, `lh_mapx`, `lh_ctrl`, `lh_ingest`). The
+larger units have no size parameters of their own and are laid out one
+module further down, and the estimator (172,114 cells) unit by unit in the
+same way (see `doc/layout.rst` and the known issues).
 
 ## Measured results
 
@@ -200,8 +201,7 @@ Sign-off figures:
 | Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
 | Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
-| Layout, `lh_axi_mst`, `lh_mapx` and `lh_ctrl` | every net routed, no DRC violation, no negative setup or hold slack at either corner | all three pass: setup +1,630 / +1,801 / +1,229 ps, hold +5.3 / +0.4 / +34.3 ps, 0 DRC (`lh_mapx` before the channel map) | `make pnr LH_UNIT=lh_axi_mst`, `LH_UNIT=lh_mapx`, `LH_UNIT=lh_ctrl` |
-| Layout, `lh_fft_sdf_stage` of delay 128 (inside the shared engine) | as above | routed, 0 DRC, setup +1,709.8 ps, hold -1.57 ps at BC on 17 endpoints: missed; `lh_ingest` stopped in detailed route twice, other modules not laid out | `make pnr LH_UNIT=lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` |
+| Layout of every unit or module within 40,000 cells, both blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 4 of 5 finished runs pass, `lh_fft_sdf_stage` of delay 128 missed hold by 1.57 ps at BC, `lh_ingest` and `lh_aoa_peak` stopped in detailed route, `lh_aoa_snap` in detailed route (see the layout table below) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass, 36 output checks and 10 register reads | `make gate-reset` |
 | One top-level test on the netlist | `top_scene_m128` passes | not completed (see the known issues) | `make gate-test` |
 
@@ -216,3 +216,25 @@ own instead of inlining it at every call, which took one build of `tb_isac`
 from 48 to about 13 CPU-minutes and made its runs eight to ten times faster.
 The synthesis and gate-level figures are from the RTL before the deferred
 `ENABLE` of control (DR25), the channel map and the time stamp.
+
+### Layout
+
+Each row is one run of `make pnr LH_UNIT=<module>`, checked by
+`syn/pnr_check.py`. Setup slack is at WC, and hold slack is the worst over
+both corners, with its corner. Run time is the sum of the flow's steps on a
+machine shared with other jobs.
+
+| Module | Cells after synthesis | Setup slack | Hold slack | Router DRC | Run time, peak memory | Result |
+| --- | --- | --- | --- | --- | --- | --- |
+| `lh_axi_mst` | 3,357 | +1,629.95 ps | +5.28 ps (WC) | 0 | 41.1 min, 2.46 GB | pass |
+| `lh_mapx` (before the channel map) | 5,908 | +1,800.60 ps | +0.40 ps (BC) | 0 | 48.4 min, 4.31 GB | pass |
+| `lh_ctrl` | 19,476 | +1,229.35 ps | +34.30 ps (BC) | 0 | 93.6 min, 6.91 GB | pass |
+| `lh_ingest` | 24,115 | | | | stopped twice in detailed route | no figure |
+| `lh_refdiv_lane` | 19,098 | +1,653.68 ps | +5.57 ps (WC) | 0 | 31.4 min, 6.34 GB | pass |
+| `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` | 6,527 | +1,709.80 ps | -1.57 ps (BC), 17 endpoints | 0 | 76.8 min, 4.03 GB | hold missed (first attempt) |
+| `lh_aoa_snap` | 17,786 | +1,650.78 ps after global route | +24.82 ps (BC) after global route | | in detailed route | no figure yet |
+| `lh_aoa_peak` | 21,670 | +1,380.62 ps after global route | +10.20 ps (BC) after global route | | stopped in detailed route after 135 min | no figure |
+
+The other modules of the five large Lhotse-ISAC units and the other units of
+the estimator (`lh_aoa_ctrl`, `lh_aoa_fetch`, `lh_aoa_wr` and both
+`lh_aoa_dot` instances) have not been laid out.
