@@ -277,3 +277,30 @@ worst setup slack was +1,380.6 ps at WC, from the fit step counter
 These are not sign-off figures, because they use the global route's
 parasitics.
 
+The snapshot unit passes every check:
+
+=================================  ===============
+Quantity                           ``lh_aoa_snap``
+=================================  ===============
+cells after synthesis              17,786
+standard cells after layout        19,312
+RAM macros                         0
+standard-cell area                 2,483.0 um²
+macro area                         0
+utilization                        42.4%
+worst setup slack (WC)             +1,703.85 ps
+total negative setup slack         0
+worst hold slack (both corners)    +25.35 ps (BC)
+router DRC violations              0
+unrouted nets                      none
+run time                           163.3 min
+peak memory                        6.29 GB
+check                              passed
+=================================  ===============
+
+Its worst setup path is the calibration product, from ``s2_re_r`` to
+``s3_ri_r``, and its worst hold path runs from ``i_elem[47]`` to the tag
+register ``tag_r``. Clock tree synthesis and global route found no hold
+violation with the 10 ps margin. The detailed router took 78 of the 163
+minutes and cleared 3,405 violations in four iterations.
+

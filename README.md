@@ -201,7 +201,7 @@ Sign-off figures:
 | Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
 | Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
-| Layout of every unit or module within 40,000 cells, both blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 4 of 5 finished runs pass, `lh_fft_sdf_stage` of delay 128 missed hold by 1.57 ps at BC, `lh_ingest` and `lh_aoa_peak` stopped in detailed route, `lh_aoa_snap` in detailed route (see the layout table below) | `make pnr LH_UNIT=<module>` |
+| Layout of every unit or module within 40,000 cells, both blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 5 of 6 finished runs pass, among them `lh_aoa_snap`; `lh_fft_sdf_stage` of delay 128 missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route (see the layout table below) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass, 36 output checks and 10 register reads | `make gate-reset` |
 | One top-level test on the netlist | `top_scene_m128` passes | not completed (see the known issues) | `make gate-test` |
 
@@ -232,7 +232,7 @@ machine shared with other jobs.
 | `lh_ingest` | 24,115 | | | | stopped twice in detailed route | no figure |
 | `lh_refdiv_lane` | 19,098 | +1,653.68 ps | +5.57 ps (WC) | 0 | 31.4 min, 6.34 GB | pass |
 | `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` | 6,527 | +1,709.80 ps | -1.57 ps (BC), 17 endpoints | 0 | 76.8 min, 4.03 GB | hold missed (first attempt) |
-| `lh_aoa_snap` | 17,786 | +1,650.78 ps after global route | +24.82 ps (BC) after global route | | in detailed route | no figure yet |
+| `lh_aoa_snap` | 17,786 | +1,703.85 ps | +25.35 ps (BC) | 0 | 163.3 min, 6.29 GB | pass |
 | `lh_aoa_peak` | 21,670 | +1,380.62 ps after global route | +10.20 ps (BC) after global route | | stopped in detailed route after 135 min | no figure |
 
 The other modules of the five large Lhotse-ISAC units and the other units of
