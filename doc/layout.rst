@@ -246,7 +246,7 @@ Unit                                      Cells   Layout
 ========================================  ======  =========================
 ``lh_aoa_ctrl``                           11,482  not yet laid out
 ``lh_aoa_fetch``                          18,732  not yet laid out
-``lh_aoa_snap``                           17,786  in detailed route
+``lh_aoa_snap``                           17,786  laid out, passed
 ``lh_aoa_beam``                           92,169  over the limit
 ``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``   30,376  not yet laid out
 ``lh_aoa_dot:IN_W=20,OUT_W=22,TAG_W=68``  33,591  not yet laid out
