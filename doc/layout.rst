@@ -241,7 +241,7 @@ own, because a run always takes a module with everything below it.
 Cells after synthesis, from ``make pnr PNR_STOP=synth`` with the unit as
 ``LH_UNIT``:
 
-=========================================  ======  =========================
+========================================  ======  =========================
 Unit                                      Cells   Layout
 ========================================  ======  =========================
 ``lh_aoa_ctrl``                           11,482  not yet laid out
