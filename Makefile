@@ -365,8 +365,10 @@ gate-models: gate-check
 # module, so it gets the netlist flattened. A celldefine module is read by
 # read_slang only as a top, so the cells, our flop model and the RAM models
 # are read first as tops of their own, and the clock gate and the RAMs become
-# black boxes that stay instances. The netlist is read second with its
-# hierarchy, which may hold the units (SYNTH_KEEP_UNITS=1), and flattened.
+# black boxes that stay instances. The netlist is read second, and its units
+# (SYNTH_KEEP_UNITS=1) are inlined as it is read. With --keep-hierarchy,
+# read_slang makes module names from escaped instance names (\g_cfar.u_cfar)
+# that RTLIL refuses.
 GATE_MODELS = $(GATE_COMB_CELLS) dv/gate/asap7_seq_models.sv $(GATE_RAMS)
 
 $(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
@@ -375,7 +377,7 @@ $(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
 	  read_slang --single-unit --ignore-timing --udp-handling blackboxes \
 	    $$(sed -n 's/^module \([A-Za-z0-9_]*\).*/--top \1/p' $(GATE_MODELS) | tr '\n' ' ') $(GATE_MODELS); \
 	  blackbox ICGx1_ASAP7_75t_R fakeram*; \
-	  read_slang --keep-hierarchy --top $(GATE_TOP) $(NETLIST); \
+	  read_slang --top $(GATE_TOP) $(NETLIST); \
 	  hierarchy -check -top $(GATE_TOP); flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
 	  rename $(GATE_TOP) $(GATE_TOP)_netlist; write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }
 

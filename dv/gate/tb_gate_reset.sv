@@ -228,7 +228,7 @@ module tb_gate_reset;
     end
 
     // Registers at their reset values
-    apb_read(12'h000, 32'h4C48_0100);  // ID
+    apb_read(12'h000, 32'h4C48_0110);  // ID
     apb_read(12'h008, 32'h0000_0001);  // STATUS: idle
     apb_read(12'h00C, 32'h0000_0000);  // IRQ_STATUS
     apb_read(12'h014, 32'h0000_0002);  // FRAME_CFG: 512 symbols
