@@ -27,8 +27,12 @@ Not yet run or not met
 * The final report of the flow gives the worst hold path over both corners
   together, so the hold figure is an exact fast-corner figure only where that
   path is at the fast corner.
-* ``make gate-test`` has not completed a run of ``top_scene_m128`` on a
-  netlist (see synthesis.rst, Gate-level simulation).
+* ``make gate-test`` has not completed a run on a Lhotse-ISAC netlist. The
+  third attempt, on the current RTL (815,735 cells) with ``top_cfar_ca_m128``
+  and the C++ in many files at ``-O1``, needed 2 h 28 min of synthesis on the
+  shared machine, and its build was still in the Yosys flatten when this was
+  written. It was left running, so its build time, run time and result are
+  open (synthesis.rst, Gate-level simulation).
 * ``make coverage`` now counts the estimator's RTL in the figures of
   ``rtl/``, but the estimator has no cover points of its own and no figure
   of its own against the target yet.
@@ -43,7 +47,8 @@ Not yet run or not met
   further down. Its synthesis and gate-level runs pass (synthesis.rst).
 * The channel map's reorder buffers are eight flop arrays of 4,096 bits
   (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
-  a macro. No synthesis or layout has been run on the map export with them.
+  a macro. In synthesis the map export is now 162,691 cells with 34,664
+  flops (synthesis.rst), and no layout has been run on it.
 * ``top_zero_scale_blank_chan`` (the blank-symbol scene with clutter removal
   and the channel map on, added so that zero cells with ``E = -128`` are
   written at the top level) fails: 788 channel map cells at Doppler 0 lie

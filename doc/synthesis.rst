@@ -503,6 +503,39 @@ the nine units of ``lh_isac``, which the flow's ``synth.tcl`` marks
 netlist, and ABC maps one unit at a time. ``gate-test`` reads such a
 netlist with its hierarchy and flattens it like a flat one.
 
+Such a netlist also gives exact cells and area by unit. The run below is
+``make synth SYNTH_KEEP_UNITS=1 SYNTH_CORES=2`` on the current RTL, with the
+channel map and the time stamp. Its synthesis step took 2 h 28 min at the
+lowest priority on the shared machine, at 2.5 GB.
+
+==============  =========  ==========  ======  ===========
+Unit            Cells      Flip-flops  Macros  Area (um²)
+==============  =========  ==========  ======  ===========
+``u_xform``     194,898    12,502      28      26,392
+``u_mapx``      162,691    34,664      4       25,722
+``u_doppler``   149,524    17,246      52      23,692
+``u_cfar``      112,611    13,594      28      24,522
+``u_refdiv``    88,646     6,256       140     22,802
+``u_ctdma``     56,490     8,469       111     43,665
+``u_ingest``    27,280     4,735       32      14,705
+``u_ctrl``      20,234     3,730       0       2,878
+``u_axi_mst``   3,352      672         0       492
+top             9
+total           815,735    101,868     395     184,871
+==============  =========  ==========  ======  ===========
+
+Cells include the macros and the three clock gates, and area includes the
+macro area (75,549 um² in all). The map export has grown from 944 flops to
+34,664 with the channel map, whose eight reorder buffers of 4,096 bits are
+flop arrays, and it is now the second largest unit.
+
+No setup slack of this netlist is negative at the slow corner. The worst is
++1,168.9 ps, from ``lane_valid_r`` of the divider to the address of its
+frequency-buffer macros, over 116,243 endpoints, and the three ICG enable
+pins have +2,496.7 ps or more. With the hierarchy kept, OpenROAD names
+instances with ``/`` after the unit, so ``timing/slack_by_unit.txt`` groups
+them one level lower than on a flat netlist.
+
 We meant to build each unit as a Verilator hierarchical block of its own.
 Verilator runs one process for each block, but each of them parses every
 source of the testbench, the whole flattened netlist included, before it
@@ -545,11 +578,37 @@ flattened netlist is 31 MB of Verilog and its C++ 90 MB. The netlist runs
 at about 0.75 ms of CPU a clock, and ``aoa_scene`` passes its NumPy check
 on it as well.
 
-For Lhotse-ISAC, ``make gate-reset`` passed on the netlist of the default
-build in the table above (638,361 cells), with a compile of 2 min 7 s at
-6.3 GB and a run of 1 min 44 s at 2.3 GB, and also with a reset of four
-cycles (``GATE_RESET_CYCLES=4``) on the earlier netlist of the same build.
-Two builds of ``make gate-test`` on flat netlists of that build, with the C++
-in 16 groups at ``-Os``, were stopped before they finished, once after
-8 minutes of C++ and once after 80 minutes in all at 8.5 GB (Yosys flatten
-about 5 minutes at 6.5 GB).
+For Lhotse-ISAC the runs below used the netlist of the units table above
+(815,735 cells, synthesized with ``SYNTH_KEEP_UNITS=1``).
+
+====================  ==========================  ============  ===========  ============
+Target                Step                        Time          Peak memory  Result
+====================  ==========================  ============  ===========  ============
+``make gate-reset``   Icarus compile              3 min 53 s    7.9 GB
+``make gate-reset``   reset, 36 checked cycles    3 min 0 s     2.9 GB       pass
+                      and 10 register reads
+``make gate-test``    Yosys flatten, Verilator,   not finished  6.1 GB so    open
+                      C++ compile, run                          far
+====================  ==========================  ============  ===========  ============
+
+The first ``gate-reset`` on this netlist failed on one read. ``ID`` returned
+0x4C48_0110, the value of the specification, where the testbench still
+expected the older 0x4C48_0100. The testbench was corrected, and the run
+above passed. The first ``gate-test`` on it stopped in the Yosys flatten,
+because ``read_slang --keep-hierarchy`` made module names from the escaped
+instance names of the units, which RTLIL refuses. The netlist is now read
+without that option, and the second ``gate-test`` was started after the
+reset test. It was still in the Yosys flatten when this page was written,
+and it was left running under a memory watch that stops it above 10 GB, so
+its build time, run time and result are open. The first flatten had reached
+6.1 GB. Scaled by cells from the estimator's build (4.7 times as many), the
+build needs about half an hour of Verilator and three hours of C++ on the
+machine as loaded here.
+
+Before this, ``gate-reset`` passed on the netlist of the default build in
+the table above (638,361 cells), with a compile of 2 min 7 s at 6.3 GB and a
+run of 1 min 44 s at 2.3 GB, and also with a reset of four cycles on the
+earlier netlist of the same build. Two builds of ``make gate-test`` on flat
+netlists of that build, with the C++ in 16 groups at ``-Os``, were stopped
+before they finished, once after 8 minutes of C++ and once after 80 minutes
+in all at 8.5 GB (Yosys flatten about 5 minutes at 6.5 GB).

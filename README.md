@@ -202,7 +202,7 @@ Sign-off figures:
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
 | Layout, `lh_axi_mst`, `lh_mapx` and `lh_ctrl` | every net routed, no DRC violation, no negative setup or hold slack at either corner | all three pass: setup +1,630 / +1,801 / +1,229 ps, hold +5.3 / +0.4 / +34.3 ps, 0 DRC (`lh_mapx` before the channel map) | `make pnr LH_UNIT=lh_axi_mst`, `LH_UNIT=lh_mapx`, `LH_UNIT=lh_ctrl` |
 | Layout, `lh_fft_sdf_stage` of delay 128 (inside the shared engine) | as above | routed, 0 DRC, setup +1,709.8 ps, hold -1.57 ps at BC on 17 endpoints: missed; `lh_ingest` stopped in detailed route twice, other modules not laid out | `make pnr LH_UNIT=lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` |
-| Netlist from X through reset | every control output known | pass on the netlist of the synthesis above, 36 output checks and 10 register reads | `make gate-reset` |
+| Netlist from X through reset | every control output known | pass on the current RTL (815,735 cells), 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
 | One estimator test on its netlist | `aoa_errors` passes | pass, and `aoa_scene` with its NumPy check | `make gate-test GATE_TOP=lh_aoa` |
