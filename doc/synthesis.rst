@@ -500,8 +500,8 @@ Units kept by the synthesis
 ``make synth SYNTH_KEEP_UNITS=1`` sets the flow's ``SYNTH_KEEP_MODULES`` to
 the nine units of ``lh_isac``, which the flow's ``synth.tcl`` marks
 ``keep_hierarchy`` before it flattens. Each unit then stays a module of the
-netlist, and ABC maps one unit at a time. ``gate-test`` reads such a
-netlist with its hierarchy and flattens it like a flat one.
+netlist, and ABC maps one unit at a time. ``gate-test`` inlines the units
+as it reads such a netlist and then flattens it like a flat one.
 
 Such a netlist also gives exact cells and area by unit. The run below is
 ``make synth SYNTH_KEEP_UNITS=1 SYNTH_CORES=2`` on the current RTL, with the
