@@ -587,7 +587,7 @@ Target                Step                        Time          Peak memory  Res
 ``make gate-reset``   Icarus compile              3 min 53 s    7.9 GB
 ``make gate-reset``   reset, 36 checked cycles    3 min 0 s     2.9 GB       pass
                       and 10 register reads
-``make gate-test``    Yosys flatten, Verilator,   not finished  6.1 GB so    open
+``make gate-test``    Yosys flatten, Verilator,   not finished  8.1 GB so    open
                       C++ compile, run                          far
 ====================  ==========================  ============  ===========  ============
 
@@ -600,8 +600,8 @@ instance names of the units, which RTLIL refuses. The netlist is now read
 without that option, and the second ``gate-test`` was started after the
 reset test. It was still in the Yosys flatten when this page was written,
 and it was left running under a memory watch that stops it above 10 GB, so
-its build time, run time and result are open. The first flatten had reached
-6.1 GB. Scaled by cells from the estimator's build (4.7 times as many), the
+its build time, run time and result are open. After 4 minutes the second
+flatten had reached 8.1 GB for the whole build. Scaled by cells from the estimator's build (4.7 times as many), the
 build needs about half an hour of Verilator and three hours of C++ on the
 machine as loaded here.
 
