@@ -601,8 +601,8 @@ without that option, and the second ``gate-test`` was started after the
 reset test. It was still in the Yosys flatten when this page was written,
 and it was left running under a memory watch that stops it above 10 GB, so
 its build time, run time and result are open. After 4 minutes the second
-flatten had reached 8.1 GB for the whole build. Scaled by cells from the estimator's build (4.7 times as many), the
-build needs about half an hour of Verilator and three hours of C++ on the
+flatten had reached 8.1 GB for the whole build. Scaled by cells from the
+estimator's build (4.7 times as many), the build needs about half an hour of Verilator and three hours of C++ on the
 machine as loaded here.
 
 Before this, ``gate-reset`` passed on the netlist of the default build in
