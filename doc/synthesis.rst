@@ -602,8 +602,8 @@ reset test. It was still in the Yosys flatten when this page was written,
 and it was left running under a memory watch that stops it above 10 GB, so
 its build time, run time and result are open. After 4 minutes the second
 flatten had reached 8.1 GB for the whole build. Scaled by cells from the
-estimator's build (4.7 times as many), the build needs about half an hour of Verilator and three hours of C++ on the
-machine as loaded here.
+estimator's build (4.7 times as many), the build needs about half an hour
+of Verilator and three hours of C++ on the machine as loaded here.
 
 Before this, ``gate-reset`` passed on the netlist of the default build in
 the table above (638,361 cells), with a compile of 2 min 7 s at 6.3 GB and a
