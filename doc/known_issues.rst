@@ -28,8 +28,12 @@ Not yet run or not met
 * The final report of the flow gives the worst hold path over both corners
   together, so the hold figure is an exact fast-corner figure only where that
   path is at the fast corner.
-* ``make gate-test`` has not completed a run of ``top_scene_m128`` on a
-  netlist (see synthesis.rst, Gate-level simulation).
+* ``make gate-test`` has not completed a run on a Lhotse-ISAC netlist. The
+  third attempt, on the current RTL (815,735 cells) with ``top_cfar_ca_m128``
+  and the C++ in many files at ``-O1``, needed 2 h 28 min of synthesis on the
+  shared machine, and its build was still in the Yosys flatten when this was
+  written. It was left running, so its build time, run time and result are
+  open (synthesis.rst, Gate-level simulation).
 * ``make coverage`` judges the estimator and Lhotse-ISAC each on its own,
   with the shared wrappers (``lh_fifo``, ``lh_ram_sp``, ``lh_clock_gate``) on
   a line of their own. On the estimator's own tests (the ten ``tb_aoa`` tests
@@ -66,7 +70,8 @@ Not yet run or not met
   eqy proof of M061 added later takes 0.8 more.
 * The channel map's reorder buffers are eight flop arrays of 4,096 bits
   (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
-  a macro. No synthesis or layout has been run on the map export with them.
+  a macro. In synthesis the map export is now 162,691 cells with 34,664
+  flops (synthesis.rst), and no layout has been run on it.
 * ``top_skip_after_drops`` shows the token half of the DR20 fix (the
   references of dropped symbols are freed) but not the other half (a skipped
   frame's packets taken without a free slot). A planted fault in that half
