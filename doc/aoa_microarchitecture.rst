@@ -547,4 +547,6 @@ An earlier run of the same four passing proofs on the same machine took
 times are from ``make build/formal/aoa_fetch_pairing.result`` and
 ``make build/formal/aoa_fetch_progress.result``, each run on its own (load
 about 13) after the proofs moved to k-induction. Earlier runs of the same
-proofs took 42 s and 21 s to 34 s. Each has a timeout of 180 s.
+proofs took 42 s and 21 s to 34 s. In a whole ``.ci/run`` beside the test
+suite they took 116 s and 94 s, so they run under the ``make formal``
+timeout of 600 s like the others.

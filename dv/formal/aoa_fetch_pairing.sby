@@ -1,7 +1,6 @@
 [options]
 mode prove
 depth 8
-timeout 180
 
 [engines]
 smtbmc yices
