@@ -34,18 +34,6 @@ Not yet run or not met
   shared machine, and its build was still in the Yosys flatten when this was
   written. It was left running, so its build time, run time and result are
   open (synthesis.rst, Gate-level simulation).
-* ``make coverage`` judges the estimator and Lhotse-ISAC each on its own,
-  with the shared wrappers (``lh_fifo``, ``lh_ram_sp``, ``lh_clock_gate``) on
-  a line of their own. On the estimator's own tests (the ten ``tb_aoa`` tests
-  and the 29 unit tests in ``dv/units/aoa_*``, then ``make coverage-report
-  TESTS="<those tests>"``) the estimator has lines 2,103 of 2,112 (99.6%) and
-  branches 1,500 of 1,510 (99.3%), the shared wrappers 23 of 23 and 14 of 14,
-  and all 31 of its cover points are hit. The whole suite has not been run
-  with the per-block report, so Lhotse-ISAC has no figure of its own yet.
-* The ``tb_aoa`` build with the new estimator tests took 1,558 CPU seconds
-  (user), against 613 for the build before them, while the machine ran at a
-  load average of about 24 on 8 cores. How much of that is the new test code
-  has not been measured, and it counts against the CI time budget.
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
   burst. An APB access in that cycle is tested (``aoa_reset``).
@@ -63,11 +51,6 @@ Not yet run or not met
   ``lh_aoa_wr`` and both ``lh_aoa_dot`` instances have not been laid out,
   and the rest of the beamformer (the azimuth buffer, its read multiplexers
   and the control) has no layout of its own.
-* The estimator's 30 mutation rows (M042 to M071) were run with
-  ``make mutants MUTANTS=...`` on their own, not in a whole ``make ci``, so
-  the CI time in the README does not include them yet. Their first run, with
-  every mutant compiled for the first time, took 13.1 CPU-minutes, and the
-  eqy proof of M061 added later takes 0.8 more.
 * The channel map's reorder buffers are eight flop arrays of 4,096 bits
   (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
   a macro. In synthesis the map export is now 162,691 cells with 34,664

@@ -102,7 +102,8 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | 1024-entry list with random memory latency (20 to 180 clocks) and backpressure | within 300,000 clocks of the job start | 262,999 clocks | `make run-aoa_list1024` |
 | Results against the transaction-level model | every word equal | equal on every entry and header word of the suite | `make test` |
 | Model against a double-precision NumPy beamscan | within the bounds of `dv/scripts/check_aoa.py` | pass on 582 and 422 cells | `make run-aoa_model`, `make run-aoa_scene` |
-| Mutation rows M042 to M071 | each killed, proved equivalent with eqy or one of at most two waivers | 28 killed, M061 proved equivalent, M043 waived | `make mutants MUTANTS="M042 ... M071"` |
+| Mutation rows M042 to M071 | each killed, proved equivalent with eqy or one of at most two waivers | 28 killed, M061 proved equivalent, M043 waived | `make mutants` (in the last `.ci/run`) |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,473.5 ps, ICG enable +2,510.8 ps, 172,114 cells | `make synth SYNTH_TOP=lh_aoa` |
 
 The estimator's mutation rows were drawn with one test per unit file, the
 one of its testbench that covers most of the unit (`aoa_ctrl_queue`,
@@ -202,13 +203,13 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests, both blocks | every test passes | 206 of 206 in the last CI run; of the tests added after it, `top_zero_scale_blank_chan` fails and is listed (see the known issues), and `aoa_abort_phases` and `aoa_fit_axes` pass (`make run-aoa_abort_phases`, `make run-aoa_fit_axes`) | `make test` |
-| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC not yet measured on its own (the last CI run gave `rtl/` as a whole lines 6,382 of 6,390 and branches 3,998 of 4,011); the estimator lines 2,103 of 2,112 (99.6%) and branches 1,500 of 1,510 (99.3%), the shared wrappers 23 of 23 and 14 of 14, on the estimator's tests alone | `make coverage` (in CI as `make coverage-report` after `make test`); the estimator's figures by `make coverage-report TESTS="<tb_aoa and estimator unit tests>"` |
-| Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 in the last CI run | `make coverage` |
-| Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage-report TESTS="<tb_aoa and estimator unit tests>"` |
-| Proofs | every proof passes, depth stated if bounded | 10 of 10, all unbounded (k-induction) | `make formal` |
-| Mutation rows | each killed, proved equivalent or one of at most two waivers | 27 killed, 5 proved equivalent with eqy, 2 waived | `make mutants` |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,028.8 ps, ICG enables +2,473 ps, 638,361 cells | `make synth` |
+| Unit and top-level tests, both blocks | every test passes | 209 of 209 in the last `.ci/run`, no known failure; the three entries split from `top_enable_last_ref` after it pass with it in a run of their own | `make test` |
+| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,253 of 4,253 (100.0%), branches 2,481 of 2,485 (99.8%); the estimator lines 2,061 of 2,070 (99.6%), branches 1,502 of 1,513 (99.3%); the shared wrappers 25 of 25 and 16 of 16 | `make coverage` (in CI as `make coverage-report` after `make test`) |
+| Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
+| Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage` |
+| Proofs | every proof passes, depth stated if bounded | 16 of 16, all unbounded (k-induction or pdr), 6 of them the estimator's | `make formal` |
+| Mutation rows, both blocks | each killed, proved equivalent or at most two waivers a block | 55 killed, 6 proved equivalent with eqy, 3 waived (M003, M018, M043) | `make mutants` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps on the current RTL with the channel map, 815,735 cells, units kept (638,361 cells and +1,028.8 ps before the channel map) | `make synth SYNTH_KEEP_UNITS=1` |
 | Layout of every unit or module within 40,000 cells, both blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 5 of 6 finished runs pass, among them `lh_aoa_snap`; `lh_fft_sdf_stage` of delay 128 missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route (see the layout table below) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass on the current RTL (815,735 cells), 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
@@ -216,12 +217,15 @@ Sign-off figures:
 | One estimator test on its netlist | `aoa_errors` passes | pass, and `aoa_scene` with its NumPy check | `make gate-test GATE_TOP=lh_aoa` |
 
 The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
-cache took 27.4 minutes on 8 cores, shared with one layout run at the lowest
-priority, and 173.1 CPU-minutes (user 167.5, system 5.6), within the budget
+cache took 43.0 minutes on 8 cores, shared with a gate-level build and other
+test runs, and 163.7 CPU-minutes (user 155.7, system 8.0), within the budget
 of 180 that lets it finish on 2 cores inside the two-hour limit. Of that,
-`make test` took 151.8 CPU-minutes (builds 88.5, runs 61.1), `make mutants`
-20.7, and lint, elaboration, proofs and the coverage report about one
-together. The top-level testbench compiles each task as a function of its
+`make test` took 134.5 CPU-minutes (builds 51.4, runs 79.1), `make mutants`
+28.4 (64 rows), `make formal` 2.0, and lint, elaboration and the coverage
+report about one together. The mutation copies build from the compiler cache
+of the suite, which needs ccache's sloppiness options for the precompiled
+header and a fixed number of output files (`--output-groups 8`).
+The top-level testbench compiles each task as a function of its
 own instead of inlining it at every call, which took one build of `tb_isac`
 from 48 to about 13 CPU-minutes and made its runs eight to ten times faster.
 Builds whose tests take little CPU time compile the model at `-O0` instead of
