@@ -31,9 +31,11 @@ Not yet run or not met
 * ``make gate-test`` has not completed a run on a Lhotse-ISAC netlist. The
   third attempt, on the current RTL (815,735 cells) with ``top_cfar_ca_m128``
   and the C++ in many files at ``-O1``, needed 2 h 28 min of synthesis on the
-  shared machine, and its build was still in the Yosys flatten when this was
-  written. It was left running, so its build time, run time and result are
-  open (synthesis.rst, Gate-level simulation).
+  shared machine. The flatten finished in 6 minutes at 8.1 GB, and
+  Verilator was stopped by the run's memory watch after 9 minutes at
+  10.0 GB, the limit set to keep the shared machine usable, before any C++
+  was written. No gate-level run of Lhotse-ISAC has finished after three
+  attempts (synthesis.rst, Gate-level simulation).
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
   burst. An APB access in that cycle is tested (``aoa_reset``).

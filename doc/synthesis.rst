@@ -587,8 +587,9 @@ Target                Step                        Time          Peak memory  Res
 ``make gate-reset``   Icarus compile              3 min 53 s    7.9 GB
 ``make gate-reset``   reset, 36 checked cycles    3 min 0 s     2.9 GB       pass
                       and 10 register reads
-``make gate-test``    Yosys flatten, Verilator,   not finished  8.1 GB so    open
-                      C++ compile, run                          far
+``make gate-test``    Yosys flatten               6 min         8.1 GB
+``make gate-test``    Verilator                   stopped after 10.0 GB      not finished
+                                                  9 min
 ====================  ==========================  ============  ===========  ============
 
 The first ``gate-reset`` on this netlist failed on one read. ``ID`` returned
@@ -598,10 +599,9 @@ above passed. The first ``gate-test`` on it stopped in the Yosys flatten,
 because ``read_slang --keep-hierarchy`` made module names from the escaped
 instance names of the units, which RTLIL refuses. The netlist is now read
 without that option, and the second ``gate-test`` was started after the
-reset test. It was still in the Yosys flatten when this page was written,
-and it was left running under a memory watch that stops it above 10 GB, so
-its build time, run time and result are open. After 4 minutes the second
-flatten had reached 8.1 GB for the whole build. Scaled by cells from the
+reset test, under a memory watch that stops it above 10 GB. Its flatten
+finished in 6 minutes at 8.1 GB, and the watch stopped Verilator after
+9 minutes at 10.0 GB, before any C++ was written. Scaled by cells from the
 estimator's build (4.7 times as many), the build needs about half an hour
 of Verilator and three hours of C++ on the machine as loaded here.
 
