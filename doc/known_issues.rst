@@ -29,7 +29,7 @@ Not yet run or not met
   together, so the hold figure is an exact fast-corner figure only where that
   path is at the fast corner.
 * ``make gate-test`` has not completed a run on a Lhotse-ISAC netlist. The
-  third attempt, on the current RTL (815,735 cells) with ``top_cfar_ca_m128``
+  third attempt, on the RTL with the channel map (815,735 cells) with ``top_cfar_ca_m128``
   and the C++ in many files at ``-O1``, needed 2 h 28 min of synthesis on the
   shared machine. The flatten finished in 6 minutes at 8.1 GB, and
   Verilator was stopped by the run's memory watch after 9 minutes at

@@ -504,8 +504,10 @@ netlist, and ABC maps one unit at a time. ``gate-test`` inlines the units
 as it reads such a netlist and then flattens it like a flat one.
 
 Such a netlist also gives exact cells and area by unit. The run below is
-``make synth SYNTH_KEEP_UNITS=1 SYNTH_CORES=2`` on the current RTL, with the
-channel map and the time stamp. Its synthesis step took 2 h 28 min at the
+``make synth SYNTH_KEEP_UNITS=1 SYNTH_CORES=2`` on the RTL with the
+channel map and the time stamp, before the clutter mean was kept to a
+quarter LSB (which widens the Doppler window multiplier from 18 x 17 to
+20 x 17 bits, not yet synthesized). Its synthesis step took 2 h 28 min at the
 lowest priority on the shared machine, at 2.5 GB.
 
 ==============  =========  ==========  ======  ===========

@@ -209,9 +209,9 @@ Sign-off figures:
 | Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage` |
 | Proofs | every proof passes, depth stated if bounded | 16 of 16, all unbounded (k-induction or pdr), 6 of them the estimator's | `make formal` |
 | Mutation rows, both blocks | each killed, proved equivalent or at most two waivers a block | 55 killed, 6 proved equivalent with eqy, 3 waived (M003, M018, M043) | `make mutants` |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps on the current RTL with the channel map, 815,735 cells, units kept (638,361 cells and +1,028.8 ps before the channel map) | `make synth SYNTH_KEEP_UNITS=1` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps on the RTL with the channel map, before the quarter-LSB clutter mean, 815,735 cells, units kept (638,361 cells and +1,028.8 ps before the channel map) | `make synth SYNTH_KEEP_UNITS=1` |
 | Layout of every unit or module within 40,000 cells, both blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 5 of 6 finished runs pass, among them `lh_aoa_snap`; `lh_fft_sdf_stage` of delay 128 missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route (see the layout table below) | `make pnr LH_UNIT=<module>` |
-| Netlist from X through reset | every control output known | pass on the current RTL (815,735 cells), 36 output checks and 10 register reads | `make gate-reset` |
+| Netlist from X through reset | every control output known | pass on that netlist (815,735 cells), 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
 | One estimator test on its netlist | `aoa_errors` passes | pass, and `aoa_scene` with its NumPy check | `make gate-test GATE_TOP=lh_aoa` |
