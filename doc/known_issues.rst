@@ -70,6 +70,11 @@ Not yet run or not met
   exponent would exceed 127, which needs a frame exponent above about 108.
   The RTL only asserts that it does not happen.
 
+* The corner turn now keeps the clutter mean to a quarter LSB, which widens
+  the Doppler window multiplier from 18 x 17 to 20 x 17 bits. The last
+  synthesis of Lhotse-ISAC ran before this change, so that path is not yet
+  timed.
+
 Open points
 -----------
 
