@@ -3,6 +3,7 @@
 // not every build uses all of them.
 lint_off -rule UNUSEDPARAM -file "*/lh_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/lh_aoa_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/lh_trk_pkg.sv"
 // The behavioural clock gate holds its enable in a latch on the low phase.
 lint_off -rule LATCH -file "*/lh_clock_gate.sv"
 // The symbol tag field "abort" is only a C++ keyword clash warning. Verilator
