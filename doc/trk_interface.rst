@@ -428,9 +428,10 @@ words 1 and 10 to 13 as in the final header. The final header has ``VALID``
 set. Software reads the header, and if ``VALID`` is set with the expected
 sequence number and time stamp, the entries belong to it. Words taken from a
 list header that could not be read, or was never read because the job was
-aborted first, are zero. Words 4 to 9 and 14 of a job that ended before the
-commit are zero, except that word 4 and word 9 count the entries read and
-skipped before the job stopped.
+aborted first, are zero. Words 5 to 8 and 14 of a job that ended before the
+commit are zero. Words 4 and 9 and ``FORMAT`` are reported only by a job that
+read every entry of its list with no error response (one that committed or
+ended with ``STALE``), and are zero otherwise.
 
 Entries are written after the opening header's write has been issued, in
 bursts of 1 to 16 beats that never cross a 4 KB boundary, and how they are
@@ -607,7 +608,7 @@ runs, what happens depends on its phase in the abort's setup cycle:
   had already been issued and only the final header otherwise. The table is
   unchanged.
 * From the cycle the commit starts: the commit runs to its end, which takes
-  at most 2,000 clocks, entries whose writes were not yet issued are dropped,
+  at most 6,000 clocks when nothing holds the write channel, entries whose writes were not yet issued are dropped,
   and the final header is written with ``ABORTED`` and ``UPDATED``. Its word
   2 counts the entries whose writes were issued.
 * Once the final header write has been issued, ``ABORT`` only empties the
