@@ -37,7 +37,8 @@ VERILATOR_LINT_FLAGS := --lint-only -Wall -Irtl rtl/lint_waivers.vlt
 
 # Each test directory adds its tests here
 TESTS :=
-include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk) $(wildcard dv/aoa/test.mk)
+include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk) $(wildcard dv/aoa/test.mk) \
+  $(wildcard dv/trk/test.mk)
 
 # Coverage instrumentation. Every simulation build counts lines, branches and
 # cover points, and every run leaves its data beside its log, so one pass of
@@ -108,6 +109,24 @@ $(BUILD)/elab/aoa.ok: rtl/*.sv rtl/*.f
 	  proc; select -assert-none t:\$$*latch* a:src=*lh_clock_gate.sv* %d; check -assert; \
 	  write_rtlil $(BUILD)/elab/aoa.il"
 	awk -f syn/undriven.awk $(BUILD)/elab/aoa.il
+	@touch $@
+
+# The Kalman tracker, a block of its own with the same checks
+lint: $(BUILD)/lint/trk.ok
+elab: $(BUILD)/elab/trk.ok
+
+$(BUILD)/lint/trk.ok: rtl/*.sv rtl/*.f rtl/lint_waivers.vlt
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f rtl/lh_trk.f --top-module lh_trk
+	$(SLANG) -q -f rtl/lh_trk.f --top lh_trk
+	@touch $@
+
+$(BUILD)/elab/trk.ok: rtl/*.sv rtl/*.f
+	@mkdir -p $(dir $@)
+	$(YOSYS) -q -l $(BUILD)/elab/trk.log -p "read_slang -DSYNTHESIS -f rtl/lh_trk.f --top lh_trk; \
+	  proc; select -assert-none t:\$$*latch* a:src=*lh_clock_gate.sv* %d; check -assert; \
+	  write_rtlil $(BUILD)/elab/trk.il"
+	awk -f syn/undriven.awk $(BUILD)/elab/trk.il
 	@touch $@
 
 # Simulation: one binary per testbench build, one run per test. A test.mk sets
