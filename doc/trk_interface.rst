@@ -280,8 +280,10 @@ commit, when its header has any of these:
 * a time stamp (words 12 and 13, unsigned 64 bits) not above the last time
   stamp, while there is one. This also sets ``ORDER``.
 
-A list with ``OVERFLOW`` is used, and the flag is copied into the final
-header. Sequence numbers are not checked.
+A list with ``OVERFLOW`` is used. The flag is copied into the final header
+whenever the first header read returned with no error response, whatever the
+other checks found. Sequence numbers are not checked. A list with no entry is
+read again like any other, so it too can end with ``STALE``.
 
 The last time stamp is that of the last job that committed. After reset and
 after a track clear there is none. Then the job predicts nothing, and every
@@ -393,8 +395,10 @@ Word   Entry content
 =====  ===================================================================
 
 A deleted track's entry carries its state of this job: updated or coasted,
-and for ``GAP`` its committed state from before the job. Its status field is
-2, and bit 15 is clear. A track born and deleted in the same job does not
+and for ``GAP`` everything as committed before the job (state, age, history
+and miss count, with the assigned bit clear). Its status field is 2, and bit
+15 is clear. A track born in this job has word 2 bits [31:16] and word 3
+zero, and an unassigned track has them zero as well. A track born and deleted in the same job does not
 occur. A confirmed track's entry has status 1, also in the job it was
 confirmed.
 
@@ -441,7 +445,8 @@ header is not retried, later writes go on, and the final header has
 write is reported only in ``LAST_FLAGS.HEADER_ERROR`` and by ``ERROR``.
 
 ``SATURATED`` is set when any step below saturated for any track of the job,
-and entry word 3 bit 17 marks the tracks concerned.
+and entry word 3 bit 17 marks the tracks concerned. A saturation in the terms
+computed once per job marks every track predicted in that job.
 
 Numerics
 --------
