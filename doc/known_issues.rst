@@ -16,8 +16,8 @@ Not yet run or not met
   divider lane ``lh_refdiv_lane`` (19,098 cells) passes. The delay-feedback
   stage ``lh_fft_sdf_stage`` of delay 128 (6,527 cells) routes clean and
   meets setup (+1,709.8 ps) but missed hold by 1.57 ps at BC on 17 endpoints
-  in its first attempt. The flow now repairs hold with a 10 ps margin, and
-  the second attempt has not been run. The rotator ``lh_fft_rotator`` of a
+  in its first attempt. With the flow's 10 ps hold margin its second attempt
+  passes every check (+3.92 ps hold at BC). The rotator ``lh_fft_rotator`` of a
   256-point span (34,857 cells) has not been laid out, and the other modules
   have not been sized or laid out. The second layout of ``lh_ingest``
   (24,115 cells) was stopped in detailed route, in the first iteration at

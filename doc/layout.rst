@@ -126,7 +126,7 @@ out on its own (``make pnr LH_UNIT=lh_fft_rotator:SPAN=256,SPATIAL=0``). With
 Module and parameters                      Cells       Layout
 =========================================  ==========  ======================
 ``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      not yet laid out
-``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, hold missed
+``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, passed
 ``lh_refdiv_lane``                         19,098      laid out
 =========================================  ==========  ======================
 
@@ -220,6 +220,34 @@ word to ``wd_in[13]`` of a 64 x 21 macro, whose library hold time is 50 ps.
 After global route the flow had found 18 endpoints short of hold and
 repaired them with a margin of zero, so the small change of parasitics
 after the detailed route was enough to put them back below zero.
+
+The second attempt ran with the hold margin of 10 ps now in
+``syn/config.mk`` and passed every check:
+
+=================================  =====================
+Quantity                           ``lh_fft_sdf_stage``
+                                   ``DELAY=128``, second
+=================================  =====================
+cells after synthesis              6,527
+standard cells after layout        7,441
+RAM macros                         14 (64x21)
+standard-cell area                 922.2 um²
+macro area                         864.0 um²
+utilization                        41.8%
+worst setup slack (WC)             +1,711.71 ps
+total negative setup slack         0
+worst hold slack (both corners)    +3.92 ps (BC)
+hold violations                    0
+router DRC violations              0
+unrouted nets                      none
+run time                           52.7 min
+peak memory                        3.12 GB
+check                              passed
+=================================  =====================
+
+With the margin the flow inserted 191 hold buffers in clock tree synthesis
+and 35 more after global route, and the layout has 155 more standard cells
+than the first attempt.
 
 Estimator
 ---------

@@ -255,6 +255,7 @@ machine shared with other jobs.
 | `lh_ingest` | 24,115 | | | | stopped twice in detailed route | no figure |
 | `lh_refdiv_lane` | 19,098 | +1,653.68 ps | +5.57 ps (WC) | 0 | 31.4 min, 6.34 GB | pass |
 | `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` | 6,527 | +1,709.80 ps | -1.57 ps (BC), 17 endpoints | 0 | 76.8 min, 4.03 GB | hold missed (first attempt) |
+| `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0`, second attempt with the 10 ps hold margin | 6,527 | +1,711.71 ps | +3.92 ps (BC) | 0 | 52.7 min, 3.12 GB | pass |
 | `lh_aoa_snap` | 17,786 | +1,703.85 ps | +25.35 ps (BC) | 0 | 163.3 min, 6.29 GB | pass |
 | `lh_aoa_peak` | 21,670 | +1,380.62 ps after global route | +10.20 ps (BC) after global route | | stopped in detailed route after 135 min | no figure |
 
