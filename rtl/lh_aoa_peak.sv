@@ -38,6 +38,8 @@ module lh_aoa_peak
   localparam int FLOAT_MIN_EXP = -126;
   localparam int FLOAT_FRAC_W = 23;
   localparam logic [31:0] FLOAT_MAX = 32'h7F7F_FFFF;
+  localparam int GRID_STEP_W = $clog2(GRID_STEP);
+  localparam logic [DIR_W-1:0] DIR_ORIGIN = 16'h8000;
   localparam int DIR_SQ_W = 2 * DIR_W + 1;
   localparam logic [DIR_SQ_W-1:0] VISIBLE_LIMIT = DIR_SQ_W'(1) << 30;
 
@@ -376,8 +378,8 @@ module lh_aoa_peak
   logic [DIR_SQ_W-1:0] dir_square_r;
 
   always_ff @(posedge i_clk) begin
-    dir_u_r <= {fit_p_r, 12'h000} + 16'h8000 + offset_u_r;
-    dir_v_r <= {fit_q_r, 12'h000} + 16'h8000 + offset_v_r;
+    dir_u_r <= {fit_p_r, GRID_STEP_W'(0)} + DIR_ORIGIN + offset_u_r;
+    dir_v_r <= {fit_q_r, GRID_STEP_W'(0)} + DIR_ORIGIN + offset_v_r;
   end
 
   always_ff @(posedge i_clk) begin

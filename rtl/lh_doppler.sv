@@ -56,7 +56,6 @@ module lh_doppler
 );
 
   localparam int COUNT_W = 20;
-  localparam int KEEP_FRAC_W = DOP_FRAC_W;
   localparam int ENTRY_W = DOP_DATA_W;
   localparam int FFT_IN_W = ENTRY_W + 1;
   localparam int FFT_OUT_W = FFT_IN_W + 9;
@@ -66,7 +65,6 @@ module lh_doppler
   localparam int WIN_AW = $clog2(WIN_DEPTH);
   localparam int SLOW_W = $clog2(M_MAX);
   localparam int WIN_FRAC_W = 16;
-  localparam int DROP_W = WIN_FRAC_W;
   localparam int WPROD_W = DOP_DATA_W + WIN_W + 1;
   localparam int CELL_TAG_W = $bits(lh_cell_tag_t);
   localparam int OUT_DEPTH = 8;
@@ -326,9 +324,9 @@ module lh_doppler
   // Window rounding to a quarter LSB, ties to even, and a disabled window
   // passes the sample exactly
   function automatic logic signed [ENTRY_W-1:0] round_even(input logic signed [WPROD_W-1:0] value);
-    logic signed [WPROD_W-DROP_W-1:0] whole;
-    whole = value[WPROD_W-1:DROP_W];
-    if (value[DROP_W-1] && ((|value[DROP_W-2:0]) || whole[0])) whole = whole + 1'b1;
+    logic signed [WPROD_W-WIN_FRAC_W-1:0] whole;
+    whole = value[WPROD_W-1:WIN_FRAC_W];
+    if (value[WIN_FRAC_W-1] && ((|value[WIN_FRAC_W-2:0]) || whole[0])) whole = whole + 1'b1;
     return ENTRY_W'(whole);
   endfunction
 
@@ -520,7 +518,7 @@ module lh_doppler
 
   // The power carries the two kept fraction bits of I and Q, so it is worth
   // 2^(2 * frame_exp - 4) per unit
-  assign scale = (EXP2_W'(frame_r.frame_exp) <<< 1) - EXP2_W'(2 * KEEP_FRAC_W);
+  assign scale = (EXP2_W'(frame_r.frame_exp) <<< 1) - EXP2_W'(2 * DOP_FRAC_W);
 
   lh_float #(
       .VALUE_W(ACC_W),
