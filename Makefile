@@ -40,6 +40,9 @@ TESTS :=
 include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk) $(wildcard dv/aoa/test.mk) \
   $(wildcard dv/trk/test.mk)
 
+# Chain tests of several blocks, outside CI
+include $(wildcard dv/chain/chain.mk)
+
 # Coverage instrumentation. Every simulation build counts lines, branches and
 # cover points, and every run leaves its data beside its log, so one pass of
 # the suite gives both the test and the coverage results for about 10 to 15%
@@ -222,7 +225,7 @@ coverage-report:
 	    >> $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; echo "coverage: verilator_coverage failed"; exit 1; }
 	@set -o pipefail; $(PYTHON) dv/scripts/coverage_report.py --info $(COV_DIR)/merged.info \
 	  --data $(COV_DIR)/merged.dat --annotated $(COV_DIR)/annotated --exclusions dv/coverage_exclusions.txt \
-	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) --blocks rtl/lh_isac.f rtl/lh_aoa.f \
+	  --target $(COV_TARGET) --units $(wildcard rtl/*.f) --blocks rtl/lh_isac.f rtl/lh_aoa.f rtl/lh_trk.f \
 	  --known-fails dv/known_fails.txt \
 	  --tests $(addprefix $(BUILD)/results/,$(addsuffix .dat,$(TESTS))) | tee $(COV_DIR)/report.txt
 
@@ -262,8 +265,9 @@ synth:
 
 # Formal proofs: every dv/formal/<name>.sby runs in $(BUILD)/formal/<name>,
 # up to JOBS at a time. Each proof prints one line with its status, its mode
-# (an unbounded proof, or a bounded one with its depth) and its run time, and
-# the target fails unless every proof passes. A proof still running after
+# (an unbounded proof, a bounded one with its depth, or a cover run that
+# fails unless every cover statement is reached within its depth) and its run
+# time, and the target fails unless every proof passes. A proof still running after
 # FORMAL_TIMEOUT seconds counts as undecided.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 600
@@ -288,7 +292,7 @@ $(BUILD)/formal/%.result: dv/formal/%.sby $(FORMAL_DEPS)
 	@status=$$(awk '{print $$1}' $(BUILD)/formal/$*/status 2>/dev/null); \
 	depth=$$(awk '/^depth/ {print $$2}' dv/formal/$*.sby); \
 	mode=$$(awk '/^mode/ {print $$2}' dv/formal/$*.sby); \
-	if [ "$$mode" = bmc ]; then bound="bounded, depth $$depth"; else bound=unbounded; fi; \
+	case "$$mode" in bmc) bound="bounded, depth $$depth";; cover) bound="cover, depth $$depth";; *) bound=unbounded;; esac; \
 	secs=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$*/logfile.txt 2>/dev/null); \
 	echo "$* $${status:-UNDECIDED} $$bound $${secs:-?} s" > $@
 

@@ -315,3 +315,67 @@ work (AR1 to AR8).
      - The reorder buffer and the write path are sized for the peak, and the
        README states the peak and average memory load.
      - ``top_scene_m512``, ``top_latency_m512`` (channel map on, slow memory), ``mapx_chan_m512``
+
+The Kalman tracker was reviewed the same way before its design work (TR1 to
+TR5). The recomputed cycle budget (about 105,000 to 110,000 clocks for 1,024
+entries against 64 tracks, against 175,000) and the storage sizes held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR1
+     - At ``M`` = 128 a target moves at a steady 1 unit with noise-free
+       detections. Every detection says 0 units, so the range drifts by
+       ``tau`` a job with nothing in the model to allow it. With acceleration
+       noise alone ``p_rr`` settles near 4e-4 and the range gain near 0.004,
+       the range error grows to about 1.1 bins, and after job 184 the track
+       misses until it is deleted while its detections start a duplicate.
+     - high
+     - A range process noise term ``QR x dt`` is added to ``q_rr``.
+     - ``trk_tr1_slow`` (slow targets at ``M`` = 128, 256 and 512 for 2,000
+       jobs with no miss)
+   * - TR2
+     - At ``M`` = 512 a confirmed track accelerates through 256 units. Kept
+       wrapped as -256, the next prediction moves the range 1.12 bins the
+       wrong way, ``d^2`` passes 50, and the track and its successor are
+       lost.
+     - medium
+     - The state velocity is kept unwrapped in a wide saturating field and
+       only the velocity innovation is wrapped. A target first seen beyond
+       the span stays aliased.
+     - ``trk_tr2_span`` (a target crossing +256 and -256 units, against the
+       truth)
+   * - TR3
+     - One clutter birth per job at ``M`` = 128 wraps a 16-bit ID counter in
+       75 s, and the next birth takes the ID of a track live since ID 1.
+     - medium
+     - The ID is ``{26-bit birth counter, slot}``, unique among live tracks
+       because they hold different slots.
+     - ``trk_tr3_id_wrap`` (``ID_NEXT`` preloaded near 2^26 with a track live
+       across the wrap)
+   * - TR4
+     - Lists of 1,024 mostly clutter entries with 3-of-5 confirmation fill
+       the table with the lowest rows, and a target appearing at row 200 is
+       refused in every job.
+     - medium
+     - The strongest candidates start first, ties to the lower entry index,
+       and a tentative track is deleted as soon as its confirmation is out of
+       reach.
+     - ``trk_tr4_clutter``, ``trk_full_table``
+   * - TR5
+     - ``TRACK_CLEAR`` written while idle finds the gate closed, so the table
+       in the gated domain never clears. Separately, a ``dt`` of 2^32 ticks
+       makes ``q_rr`` span about 2^35, more than a format that also holds
+       ``P_LIMIT`` can carry.
+     - low
+     - ``TRACK_CLEAR`` requests the clock as a job does, and a ``dt`` above
+       ``GAP_LIMIT`` deletes every track before the list's measurements start
+       new ones, so the formats cover intervals up to ``GAP_LIMIT`` only.
+     - ``trk_clear``, ``trk_tr5_gap`` (gaps just above and just below
+       ``GAP_LIMIT``)

@@ -184,7 +184,7 @@ Register           Bits     Reset         Field
 ``TAU_SCALE``      [23:0]   0x041EB0      signed, ``tau = dt x TAU_SCALE /
                                           2^48`` (reset: 270,000, 1 ns ticks)
 ``QV``             [31:0]   0x0000_0800   unsigned, unit^2 per tick x 2^48
-``QR``             [31:0]   0x0000_4000   unsigned, bin^2 per tick x 2^48
+``QR``             [31:0]   0x0040_0000   unsigned, bin^2 per tick x 2^48
 ``R_RANGE``        [23:0]   0x01_5555     unsigned, bin^2 x 2^20, at least
                                           0x100 (reset: 1/12)
 ``R_VEL``          [23:0]   0x01_5555     unsigned, unit^2 x 2^20, at least

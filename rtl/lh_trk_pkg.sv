@@ -154,7 +154,7 @@ package lh_trk_pkg;
   // Register reset values
   localparam logic [TAU_SCALE_W-1:0] TAU_SCALE_RESET = 24'h04_1EB0;
   localparam logic [QNOISE_W-1:0] QV_RESET = 32'h0000_0800;
-  localparam logic [QNOISE_W-1:0] QR_RESET = 32'h0000_4000;
+  localparam logic [QNOISE_W-1:0] QR_RESET = 32'h0040_0000;
   localparam logic [VAR_W-1:0] R_RANGE_RESET = 24'h01_5555;
   localparam logic [VAR_W-1:0] R_VEL_RESET = 24'h01_5555;
   localparam logic [VAR_W-1:0] P0_RANGE_RESET = 24'h01_5555;
