@@ -153,3 +153,36 @@ Open points
   to 115 CPU seconds each. The variant without the short packet is no
   longer in the suite. The busy flag itself is checked by the ingest unit
   tests.
+
+Kalman tracker
+--------------
+
+* ``trk_model_accuracy`` fails, and is listed in ``dv/known_fails.txt``. The
+  model and the design agree bit for bit, but the fixed-point results leave
+  the accuracy table of the tracker specification against a double-precision
+  filter run on the same assignments: on the model's scene and 2,000-job
+  track ``v`` reaches 8.0 times its bound and ``p_vv`` 2.8 times, while
+  ``r``, ``p_rr`` and ``p_rv`` stay within. Two formats cause it. ``S^-1``
+  keeps 18 fraction bits, so the gain of a track with a large velocity
+  variance (a new track at ``M`` = 128 has 64 unit^2) is off by up to
+  ``p_vv x 2^-19``. The covariance keeps 20 fraction bits, so ``q_vv`` is only
+  a few LSBs for intervals near a frame (7.6 LSBs for 10^6 ticks at the
+  reset ``QV``) and the settled ``p_vv`` drifts from the double-precision
+  value. The fix is a wider covariance format and a per-track exponent for
+  ``S^-1``, in the model and in predict, association and update.
+* The synthesis of the tracker (``make synth``), its layout, the gate-level
+  runs of its netlist, its proofs and the chain test of Lhotse-ISAC feeding
+  it have not been run. The proof harnesses of the job queue and of the
+  association are being written and are not in ``make formal`` yet.
+* ``trk_list1024`` takes 56,071 clocks with two association rounds. The
+  three-round worst case of 64 tracks on one spot is measured on the
+  association unit alone (97,354 clocks in ``trk_assoc_full``), not in a
+  whole job at the top level.
+* These rows of the Simultaneous requests table have no test: ``PUSH`` in the
+  cycle a job ends, a W1C in the cycle its event fires, a counter read as it
+  increments, a configuration write in a job's start cycle and ``ABORT`` in
+  the cycle the commit would start. ``i_test_en`` is held low in every test.
+* Control acts on ``ABORT`` one cycle after the APB access, so an abort
+  whose access falls in the cycle before the writer issues the final header
+  reaches the writer after the issue and only empties the queue (found by
+  reading the control unit).

@@ -116,6 +116,64 @@ unit test that catches them, and a fourth is caught by a new check that
 The layout of most of the estimator's units and the chain test of four
 Lhotse-ISAC blocks feeding it have not been run yet (see the known issues).
 
+## Kalman tracker
+
+`lh_trk` follows the targets of one Lhotse-ISAC block from frame to frame.
+Each job reads one detection list, predicts every track it holds with a
+constant-velocity model over range and radial velocity, gates the list's
+entries against the predictions, associates them by global nearest neighbour
+in up to three rounds, updates or coasts every track, confirms and deletes
+tracks, starts new ones strongest first, and writes a track list. All
+arithmetic is fixed point with every rounding fixed by the specification, so
+the model is bit exact. It has its own APB registers, AXI4 master, interrupt
+and clock gate, uses only the shared RAM, FIFO and clock-gate wrappers, and
+builds from `rtl/lh_trk.f` alone. The specification is
+`doc/trk_interface.rst`, the units are in `doc/trk_microarchitecture.rst`,
+and software uses `sw/lh_trk_regs.h`.
+
+```
+ APB --> control (registers, two-entry job queue, configuration copy,
+         phases, ID_NEXT and last time stamp, clear, counters, interrupts)
+            |
+ AXI4 R <-- fetch (list header checks, entry bursts, measurement RAM,
+            |      second header read)
+            v
+         predict (tau and Q per job, x-, P-, S, det, reciprocal, S^-1)
+            v
+         associate (two gate pairs per clock, picks, claims, rounds)
+            v
+         update (Kalman update or coast, confirmation, deletion, births,
+            |     track table, commit)
+            v
+ AXI4 W <-- track list writer (opening header, entries, final header)
+```
+
+| Feature | Tests |
+| --- | --- |
+| Jobs from a two-entry queue, configuration taken at job start, PSLVERR refusals, counters, interrupts | `trk_regs`, `trk_reset` |
+| List checks (magic, flags, count, `M`, `RANGE_START`, time-stamp order) with a headers-only track list and the table unchanged | `trk_input_flags`, `trk_order` |
+| Second header read after the last entry, `STALE` on a rewritten list | `trk_stale` |
+| Error responses on header and entry reads and on every kind of write, each followed by a clean job | `trk_errors` |
+| Prediction with process noise in range and velocity, reciprocal by table and Newton step, bit for bit against the model | `trk_predict_*`, `trk_scene` |
+| Gate, nearest picks, claims with confirmed tracks first, up to three rounds | `trk_assoc_*`, `trk_scene` |
+| Hit history, M-of-N confirmation, deletion on misses, covariance limit, determinant and unreachable confirmation; strongest-first births and 32-bit IDs | `trk_full_table`, `trk_tr3_id_wrap`, `trk_tr4_clutter`, `trk_sat_limits` |
+| Velocity innovation wrapped through the span, velocity state unwrapped | `trk_tr2_span` |
+| `ABORT` in each phase, `TRACK_CLEAR`, gaps above `GAP_LIMIT`, reset in mid-job | `trk_abort`, `trk_clear`, `trk_tr5_gap`, `trk_reset` |
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Job of 1,024 entries against 64 live tracks, random memory latency (20 to 180 clocks) and backpressure | within 175,000 clocks of leaving the queue | 56,071 clocks (two association rounds) | `make run-trk_list1024` |
+| Association of 64 tracks and 1,024 measurements, every track on one spot (three full rounds) | part of the job budget above | 97,354 clocks | `make run-trk_assoc_full` |
+| Prediction of 64 live tracks | part of the job budget above | 1,805 clocks | `make run-trk_predict_rate` |
+| Track list words against the transaction-level model | every word equal | equal in every job of the suite | `make test` |
+| Scene of 500 jobs with ten targets, clutter, three changes of `M` and a gap: target sightings covered by a confirmed track, and confirmed tracks away from every target | none in the specification; the test asks at least 98% and at most 1% | 2,853 of 2,873 (99.3%), and 0 of 3,425 | `make run-trk_scene` |
+| Slow targets at `M` = 128, 256 and 512 for 2,000 jobs at the reset registers | no miss | no miss | `make run-trk_tr1_slow` |
+| Model against a double-precision Kalman filter on the model's own assignments | within the accuracy table of the specification | not met: `v` up to 8.0 and `p_vv` up to 2.8 times its bound, `r`, `p_rr` and `p_rv` within (see the known issues) | `make run-trk_model_accuracy` |
+| Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,691 of 2,705 (99.5%), branches 1,888 of 1,901 (99.3%), 63 of 63 points, over the tracker's tests alone | `make coverage` |
+
+The tracker's synthesis, layout, gate-level runs and proofs, and the chain
+test of Lhotse-ISAC feeding it, are not done yet (see the known issues).
+
 ## Running
 
 The flow needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and
