@@ -57,11 +57,6 @@ Not yet run or not met
   (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
   a macro. In synthesis the map export is now 162,691 cells with 34,664
   flops (synthesis.rst), and no layout has been run on it.
-* ``top_skip_after_drops`` shows the token half of the DR20 fix (the
-  references of dropped symbols are freed) but not the other half (a skipped
-  frame's packets taken without a free slot). A planted fault in that half
-  still passes it, and only the divider's unit tests
-  (``refdiv_skip_drops``, ``refdiv_skip_drops_abort``) catch it.
 * Frames that the abort and gap tests plan by hand have no watch on the
   ports, so their time stamps are only compared across their own headers,
   and a wrong stamp at the source would not show there. The scene tests
@@ -99,6 +94,28 @@ Open points
   repository. A zero cell written with the wrong exponent passes the scene
   tests, because their scenes have no zero cell, hence
   ``top_zero_scale_blank_chan``.
+* ``top_skip_after_drops`` shows only the token half of the DR20 fix, and
+  ``top_skip_full_store`` adds the other half, a skipped frame's packets taken
+  without a free slot. In that test the references of frame 2 from symbol 360
+  to 379 are one beat short and writes are refused from symbol 349, so the
+  engine stops while the last four references of frame 2 fill the store and
+  those four symbols are dropped too. The packets of the skipped frame 3 then
+  meet four slots that hold references of dropped symbols. As a deliberate
+  test fault in a copy of the RTL outside the repository, ``start_discard``
+  was taken out of ``can_store`` in ``lh_refdiv_store``, so that the skipped
+  frame's packets wait for a free slot again. That run stopped on the store's
+  assertion ``a_discard_not_held`` at the first packet of frame 3. Run on past
+  the assertion (``+verilator+error+limit``), the test failed on its own
+  checks, with that packet held for 312,897 cycles (the bound is 64), 17
+  symbols of frame 4 dropped, 110 of its map cells outside the bound and
+  ``SYM_DROPPED`` at 169 instead of 152.
+  ``top_skip_after_drops`` still passed with the fault.
+* The scene of ``top_skip_full_store`` depends on where the engine stops
+  behind the refused writes. The test therefore expects frame 2 to drop
+  exactly its last 24 symbols, and fails if the engine stops elsewhere.
+  Writes refused from symbol 347, 353 or 357 instead of 349 gave the same
+  scene, and so did run seeds 1 and 2. From symbol 345 the engine stopped a
+  group early and the test failed.
 
 * Receive channels stay aligned across a reset of the block only if the front
   end restarts its streams aligned, which the specification requires. With
@@ -171,8 +188,12 @@ Kalman tracker
   value. The fix is a wider covariance format and a per-track exponent for
   ``S^-1``, in the model and in predict, association and update.
 * The synthesis of the tracker (``make synth``), its layout, the gate-level
-  runs of its netlist, its proofs and the chain test of Lhotse-ISAC feeding
-  it have not been run. The proof harnesses of the job queue and of the
+  runs of its netlist and its proofs have not been run.
+* The chain test (``make chain-trk``) holds every target at a fixed delay, so
+  its ranges never move and the sign of ``TAU_SCALE`` that it programs
+  (negative, since a positive Doppler bin of the radio model is a closing
+  target) is not shown by the run. The Lhotse-ISAC specification does not
+  say whether a positive velocity bin is closing or opening. The proof harnesses of the job queue and of the
   association are being written and are not in ``make formal`` yet.
 * ``trk_list1024`` takes 56,071 clocks with two association rounds. The
   three-round worst case of 64 tracks on one spot is measured on the

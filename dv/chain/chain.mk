@@ -1,0 +1,27 @@
+# Lhotse-ISAC lists tracked by lh_trk, outside CI (make chain-trk)
+
+# The shared wrappers are in both file lists and are read once
+tb_isac_trk_SRC := -f rtl/lh_isac.f $(filter-out $(shell cat rtl/lh_common.f),$(shell cat rtl/lh_trk.f)) \
+  dv/models/lh_dv_pkg.sv dv/models/lh_trk_dv_pkg.sv dv/models/lh_radio.sv dv/models/lh_mapper.sv \
+  dv/models/lh_apb_host.sv dv/models/lh_axi_mem.sv dv/top/lh_isac_invariants.sv \
+  dv/formal/lh_ctrl_ctx_props_bind.sv dv/formal/lh_ingest_props_bind.sv dv/formal/lh_ctdma_props_bind.sv \
+  dv/formal/lh_axi_mst_props_bind.sv dv/chain/tb_isac_trk.sv
+tb_isac_trk_FLAGS := -Wno-IMPURE
+
+chain_trk_TOP := tb_isac_trk
+chain_trk_ARGS := +frames=6
+chain_trk_SEED := 41
+chain_trk_TIMEOUT := 1200
+
+.PHONY: chain-trk run-chain_trk
+
+# The Makefile defines its templates after it includes this file, so the
+# target reads this file a second time at the end, where they can be used.
+ifdef RUN_template
+$(eval $(call BUILD_template,tb_isac_trk))
+$(eval $(call RUN_template,chain_trk))
+else
+chain-trk:
+	@$(MAKE) --no-print-directory -f Makefile -f dv/chain/chain.mk run-chain_trk
+	@[ "$$(cat $(BUILD)/results/chain_trk.status)" = pass ]
+endif

@@ -171,8 +171,19 @@ and software uses `sw/lh_trk_regs.h`.
 | Model against a double-precision Kalman filter on the model's own assignments | within the accuracy table of the specification | not met: `v` up to 8.0 and `p_vv` up to 2.8 times its bound, `r`, `p_rr` and `p_rv` within (see the known issues) | `make run-trk_model_accuracy` |
 | Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,691 of 2,705 (99.5%), branches 1,888 of 1,901 (99.3%), 63 of 63 points, over the tracker's tests alone | `make coverage` |
 
-The tracker's synthesis, layout, gate-level runs and proofs, and the chain
-test of Lhotse-ISAC feeding it, are not done yet (see the known issues).
+The chain test runs Lhotse-ISAC on the three-target scene at 20 dB SNR for
+six frames of 128 symbols with the detector on, copies each detection list to
+the tracker's memory when its final header is written and pushes one job for
+it. It checks every list against the detector model, every track list word
+against the tracker model, and the confirmed tracks against the scene. It
+runs outside CI (about 4 CPU-minutes):
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Lhotse-ISAC lists into the tracker, three targets, six frames at `M` = 128 | every target has one confirmed track within 0.6 bin and 2.5 units, no other confirmed track, every track list word equal to the model | every target confirmed on the third list, errors up to 0.215 bin and 1.44 units, no other confirmed track, 408 of 408 words equal | `make chain-trk` |
+
+The tracker's synthesis, layout, gate-level runs and proofs are not done yet
+(see the known issues).
 
 ## Running
 
