@@ -40,9 +40,6 @@ TESTS :=
 include $(sort $(wildcard dv/units/*/test.mk)) $(wildcard dv/top/test.mk) $(wildcard dv/aoa/test.mk) \
   $(wildcard dv/trk/test.mk)
 
-# Chain tests of several blocks, outside CI
-include $(wildcard dv/chain/chain.mk)
-
 # Coverage instrumentation. Every simulation build counts lines, branches and
 # cover points, and every run leaves its data beside its log, so one pass of
 # the suite gives both the test and the coverage results for about 10 to 15%
@@ -171,6 +168,9 @@ run-$(1): $(BUILD)/sim/$$($(1)_TOP)/V$$($(1)_TOP)
 	fi
 endef
 $(foreach t,$(TESTS),$(eval $(call RUN_template,$(t))))
+
+# Chain tests of several blocks, outside CI and outside TESTS
+include $(wildcard dv/chain/chain.mk)
 
 # Runs start in this order: the long tests that dv/top/test.mk names, then
 # the other top-level tests, then the unit tests, so that the builds and runs

@@ -13,15 +13,10 @@ chain_trk_ARGS := +frames=6
 chain_trk_SEED := 41
 chain_trk_TIMEOUT := 1200
 
-.PHONY: chain-trk run-chain_trk
+.PHONY: chain-trk
 
-# The Makefile defines its templates after it includes this file, so the
-# target reads this file a second time at the end, where they can be used.
-ifdef RUN_template
 $(eval $(call BUILD_template,tb_isac_trk))
 $(eval $(call RUN_template,chain_trk))
-else
-chain-trk:
-	@$(MAKE) --no-print-directory -f Makefile -f dv/chain/chain.mk run-chain_trk
+
+chain-trk: run-chain_trk
 	@[ "$$(cat $(BUILD)/results/chain_trk.status)" = pass ]
-endif
