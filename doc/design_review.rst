@@ -182,7 +182,9 @@ The last column names the test or run that shows the fix, as listed by
        also go to the divider, which frees the reference of a dropped symbol
        when its token passes, or when it arrives after the token.
      - ``refdiv_skip_drops``, ``refdiv_skip_drops_abort``,
-       ``top_skip_after_drops`` (the freed references of dropped symbols)
+       ``top_skip_after_drops`` (the freed references of dropped symbols),
+       ``top_skip_full_store`` (the skipped frame's packets taken while every
+       slot holds the reference of a dropped symbol)
    * - DR21
      - With ``i_test_en`` high the detector's gate is open while control's
        enable is low, so the core takes a cell that the unit's port does not

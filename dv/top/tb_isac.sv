@@ -2864,6 +2864,7 @@ module tb_isac #(
       "top_axi_error_exports": test_axi_error_exports();
       "top_axi_error_rows": test_axi_error_rows();
       "top_skip_after_drops": test_skip_after_drops();
+      "top_skip_full_store": test_skip_full_store();
       "top_reenable_pending": test_reenable_pending();
       "top_enable_last_ref": test_enable_last_ref();
       default: begin

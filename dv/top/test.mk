@@ -215,7 +215,16 @@ top_skip_after_drops_ARGS := +test=top_skip_after_drops
 top_skip_after_drops_SEED := 21
 top_skip_after_drops_TIMEOUT := 1200
 
-$(foreach t,$(ERROR_TESTS) top_skip_after_drops,$(eval $(t)_POST := \
+# The same with the skipped frame's packets arriving while every store slot
+# holds the reference of a dropped symbol: they pass at once and the frame
+# after the skip is exact
+TESTS += top_skip_full_store
+top_skip_full_store_TOP := tb_isac
+top_skip_full_store_ARGS := +test=top_skip_full_store
+top_skip_full_store_SEED := 25
+top_skip_full_store_TIMEOUT := 1200
+
+$(foreach t,$(ERROR_TESTS) top_skip_after_drops top_skip_full_store,$(eval $(t)_POST := \
   $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
 
 # The longest runs, started first by make test

@@ -1,4 +1,4 @@
-// AXI error responses on every client, and a skipped frame after dropped symbols
+// AXI error responses on every client, and skipped frames after dropped symbols
 
 // Error ranges in the memory model. A range is given as an offset into the
 // region of a context and is armed in every context at once, because the
@@ -611,4 +611,104 @@ task automatic test_skip_after_drops();  /*verilator no_inline_task*/
   if (held_packets != 0)
     fail($sformatf("%0d reference packets of frames 3 and 4 held more than %0d cycles",
                    held_packets, HOLD_LIMIT));
+endtask
+
+// List headers are held so that frame 3 is skipped, and writes are refused from
+// symbol block_from of frame 2 until symbol release_at of frame 3. The
+// references of frame 2 from SHORT_FROM to its fifth-last symbol are one beat
+// short, so those symbols are dropped, and its last four references fill the
+// store while the stopped engine still owes the symbols before them. Those four
+// symbols are dropped as well. Frame 3's packets then meet a store full of
+// references of dropped symbols and must still be taken at once, and frame 4
+// must be exact.
+task automatic test_skip_full_store();  /*verilator no_inline_task*/
+  localparam int M = 128;
+  localparam int SKIPPED = 3;
+  localparam int LAST = SKIPPED * M - 1;
+  localparam int STORE_SLOTS = 4;
+  localparam int SHORT_FROM = LAST + 1 - 3 * GROUP_SYMS;
+  localparam int DROPS = LAST - SHORT_FROM + 1;
+  localparam int SHORTS = DROPS - STORE_SLOTS;
+  localparam longint HOLD_LIMIT = 64;
+  lh_scene scene;
+  logic [31:0] value;
+  int block_from;
+  int release_at;
+  int held_packets;
+  longint worst_hold;
+
+  start_block();
+  u_radio.gap_percent = 0;
+  scene = standard_scene(59);
+  planned_skips[SKIPPED] = 1'b1;
+  for (int s = SHORT_FROM; s <= LAST; s++) begin
+    model_drops.push_back(s);
+    if (s < SHORT_FROM + SHORTS) u_mapper_a.short_symbols.push_back(s);
+  end
+
+  // We hold the list headers rather than the map headers. The held opening
+  // list header of frame 0 stalls the exports of frames 1 and 2 behind it, so
+  // frame 0 frees its context soon after the release, in time for frame 4.
+  // Held map headers would leave three whole exports to run first.
+  if (!CFAR_EN) fail("the contexts are held through the list headers, which need the detector");
+  for (int ctx = 0; ctx < NUM_CTX; ctx++)
+    u_mem.add_hold_range(64'(list_region(ctx)), 64'(list_region(ctx) + 40'(LIST_HDR_BYTES)));
+
+  // Writes stop in the middle of the staging group two groups before
+  // SHORT_FROM. Both staging groups then hold data, so the engine stops at
+  // SHORT_FROM whatever it does with groups of dropped symbols.
+  if (!$value$plusargs("block_from=%d", block_from))
+    block_from = SHORT_FROM - 2 * GROUP_SYMS + GROUP_SYMS / 2 + 1;
+
+  // Late enough that a mapper held until then would still be sending frame 3
+  // when frame 4 starts
+  if (!$value$plusargs("release_at=%d", release_at)) release_at = M - 2 * GROUP_SYMS;
+
+  fork
+    run_frames(scene, '{M, M, M, M, M}, '{0, 0, 0, 0, 0}, 1'b0, 1'b0);
+
+    begin
+      @(posedge clk);
+      foreach (frames[i]) if (frames[i].seq < SKIPPED) frames[i].latency_target = 1'b0;
+
+      while (!(frames.size() > 0 && frames[0].marker_cycle >= 0)) @(posedge clk);
+      wait_sample(first_useful_sample(scene, block_from));
+      u_mem.set_ready(0, 0, 70);
+      $display("cycle %0d: writes refused from symbol %0d", cycle, block_from);
+
+      wait_sample(first_useful_sample(scene, SKIPPED * M + release_at));
+      reg_read(REG_FRAMES_SKIPPED, value);
+      if (value != 1) fail($sformatf("FRAMES_SKIPPED %0d with every context held", value));
+      reg_read(REG_STATUS, value);
+      if (value[STATUS_CTX_LIVE_LSB+:NUM_CTX] != '1)
+        fail($sformatf("frame skipped with live contexts %b", value[STATUS_CTX_LIVE_LSB+:NUM_CTX]));
+      $display("cycle %0d: writes accepted again at symbol %0d of frame %0d, %0d reference packets in",
+               cycle, release_at, SKIPPED, ref_last_cycle.size());
+      u_mem.set_ready(70, 80, 70);
+      u_mem.clear_hold_ranges();
+    end
+  join
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(5 * M, M + DROPS, 1, SHORTS);
+  $display("frame %0d: %0d symbols dropped, the last %0d with their references stored",
+           SKIPPED - 1, find_frame(SKIPPED - 1).header_dropped, STORE_SLOTS);
+
+  // Every packet of the skipped frame passes, although the store was full
+  if (ref_last_cycle.size() != 5 * M)
+    fail($sformatf("%0d reference packets taken, expected %0d", ref_last_cycle.size(), 5 * M));
+  held_packets = 0;
+  worst_hold = 0;
+  for (int s = SKIPPED * M; s < (SKIPPED + 1) * M; s++) begin
+    if (!ref_hold_worst.exists(s)) continue;
+    if (ref_hold_worst[s] > worst_hold) worst_hold = ref_hold_worst[s];
+    if (ref_hold_worst[s] > HOLD_LIMIT) begin
+      if (held_packets < REPORT_LIMIT)
+        $display("  reference packet %0d held %0d cycles", s, ref_hold_worst[s]);
+      held_packets++;
+    end
+  end
+  $display("frame %0d: longest wait of a reference packet %0d cycles", SKIPPED, worst_hold);
+  if (held_packets != 0)
+    fail($sformatf("%0d reference packets of skipped frame %0d held more than %0d cycles",
+                   held_packets, SKIPPED, HOLD_LIMIT));
 endtask
