@@ -6,16 +6,19 @@
 // assigned. Losers go on to the next round, up to three rounds.
 module lh_trk_assoc
   import lh_trk_pkg::*;
-(
+#(
+    parameter int NUM_SLOTS = SLOTS,
+    parameter int MEAS_MAX  = ENTRY_MAX
+) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                             i_start,
-    input lh_trk_cfg_t                      i_cfg,
-    input lh_trk_fetch_result_t             i_fetch_result,
-    input logic                             i_abort,
-    input logic                 [SLOTS-1:0] i_gated,
-    input logic                 [SLOTS-1:0] i_confirmed,
+    input logic                                 i_start,
+    input lh_trk_cfg_t                          i_cfg,
+    input lh_trk_fetch_result_t                 i_fetch_result,
+    input logic                                 i_abort,
+    input logic                 [NUM_SLOTS-1:0] i_gated,
+    input logic                 [NUM_SLOTS-1:0] i_confirmed,
 
     output logic                       o_meas_rd_en,
     output logic         [ENTRY_W-1:0] o_meas_rd_addr,
@@ -25,7 +28,7 @@ module lh_trk_assoc
     output logic       [SLOT_W-1:0] o_ws_rd_addr,
     input  lh_trk_ws_t              i_ws_rd_data,
 
-    output lh_trk_assign_t [SLOTS-1:0] o_assign,
+    output lh_trk_assign_t [NUM_SLOTS-1:0] o_assign,
 
     input  logic               i_gate_rd_en,
     input  logic [ENTRY_W-1:0] i_gate_rd_addr,
@@ -96,10 +99,10 @@ module lh_trk_assoc
     claim_key_t         key;
   } claim_t;
 
-  function automatic logic [SLOT_W-1:0] first_slot(input logic [SLOTS-1:0] mask);
+  function automatic logic [SLOT_W-1:0] first_slot(input logic [NUM_SLOTS-1:0] mask);
     logic [SLOT_W-1:0] slot;
     slot = '0;
-    for (int index = SLOTS - 1; index >= 0; index--) begin
+    for (int index = NUM_SLOTS - 1; index >= 0; index--) begin
       if (mask[index]) slot = SLOT_W'(index);
     end
     return slot;
@@ -108,17 +111,17 @@ module lh_trk_assoc
   // Job and round control
   phase_e phase_r;
   logic [ROUND_W-1:0] round_r;
-  logic [SLOTS-1:0] confirmed_r;
-  logic [SLOTS-1:0] schedule_r;
-  logic [SLOTS-1:0] picked_r;
-  logic [SLOTS-1:0] lost_r;
-  logic [SLOTS-1:0] mark_r;
+  logic [NUM_SLOTS-1:0] confirmed_r;
+  logic [NUM_SLOTS-1:0] schedule_r;
+  logic [NUM_SLOTS-1:0] picked_r;
+  logic [NUM_SLOTS-1:0] lost_r;
+  logic [NUM_SLOTS-1:0] mark_r;
   logic another_round_r;
   logic done_r;
   logic start;
   logic round_end;
-  logic [SLOTS-1:0] winners;
-  logic [SLOTS-1:0] losers;
+  logic [NUM_SLOTS-1:0] winners;
+  logic [NUM_SLOTS-1:0] losers;
   logic more_rounds;
 
   logic load_idle;
@@ -274,7 +277,7 @@ module lh_trk_assoc
   logic [ENTRY_W-1:0] data_index_r;
   logic data_last_r, data_taken_r;
   logic clear_pending_r;
-  logic [ENTRY_MAX-1:0] taken_r;
+  logic [MEAS_MAX-1:0] taken_r;
 
   assign entries = i_fetch_result.entries;
   assign pass_length = (entries > COUNT_W'(PASS_MIN)) ? entries : COUNT_W'(PASS_MIN);
@@ -430,7 +433,7 @@ module lh_trk_assoc
 
   // In-any-gate flags, from the first round, which runs every gated track.
   // Both lanes carry the same entry in the same clock.
-  logic [ENTRY_MAX-1:0] gate_flags_r;
+  logic [MEAS_MAX-1:0] gate_flags_r;
   logic gate_rd_data_r;
 
   always_ff @(posedge i_clk) begin
@@ -511,7 +514,7 @@ module lh_trk_assoc
   end
 
   lh_ram_sp #(
-      .DEPTH(ENTRY_MAX),
+      .DEPTH(MEAS_MAX),
       .WIDTH($bits(claim_t))
   ) u_claims (
       .i_clk  (i_clk),
@@ -535,7 +538,7 @@ module lh_trk_assoc
 
   // Assignments. A pick is kept in the track's own result while it is not
   // assigned, and the picks of unassigned tracks are cleared at the end.
-  lh_trk_assign_t [SLOTS-1:0] assign_r;
+  lh_trk_assign_t [NUM_SLOTS-1:0] assign_r;
   logic [ENTRY_W-1:0] mark_meas_r;
 
   always_ff @(posedge i_clk) begin
@@ -546,11 +549,11 @@ module lh_trk_assoc
       assign_r[claim_slot].d2 <= claim_pick.d2;
       assign_r[claim_slot].wrapped <= claim_pick.wrapped;
     end else if (phase_r == PHASE_RESOLVE) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (winners[slot]) assign_r[slot].assigned <= 1'b1;
       end
     end else if (phase_r == PHASE_FINISH) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (!assign_r[slot].assigned) assign_r[slot] <= '0;
       end
     end
@@ -593,9 +596,9 @@ module lh_trk_assoc
 
 `ifndef SYNTHESIS
   logic job_r;
-  logic [SLOTS-1:0] assigned;
+  logic [NUM_SLOTS-1:0] assigned;
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_assigned
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_assigned
     assign assigned[slot] = assign_r[slot].assigned;
   end
 

@@ -169,6 +169,7 @@ and software uses `sw/lh_trk_regs.h`.
 | Scene of 500 jobs with ten targets, clutter, three changes of `M` and a gap: target sightings covered by a confirmed track, and confirmed tracks away from every target | none in the specification; the test asks at least 98% and at most 1% | 2,853 of 2,873 (99.3%), and 0 of 3,425 | `make run-trk_scene` |
 | Slow targets at `M` = 128, 256 and 512 for 2,000 jobs at the reset registers | no miss | no miss | `make run-trk_tr1_slow` |
 | Model against a double-precision Kalman filter on the model's own assignments | within the accuracy table of the specification | not met: `v` up to 8.0 and `p_vv` up to 2.8 times its bound, `r`, `p_rr` and `p_rv` within (see the known issues) | `make run-trk_model_accuracy` |
+| Mutation rows M072 to M101, drawn across the tracker's units with the same script | each killed, proved equivalent with eqy or one of at most two waivers | 28 killed (M073, M074 and M088 by the test they moved to), M079 and M093 waived | `make mutants MUTANTS="M072 ... M101"` |
 | Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,691 of 2,705 (99.5%), branches 1,888 of 1,901 (99.3%), 63 of 63 points, over the tracker's tests alone | `make coverage` |
 
 The chain test runs Lhotse-ISAC on the three-target scene at 20 dB SNR for
