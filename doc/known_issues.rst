@@ -75,8 +75,14 @@ Open points
 
 * The fetch proofs (``aoa_fetch_pairing``, ``aoa_fetch_progress``) pass by
   k-induction at depth 8 with lemmas on the unit's internal FIFOs, counters
-  and state codes. No cover run has shown that the harness can reach the
-  watched element record, and the planted faults of the pairing proof were
+  and state codes. No cover run in ``make formal`` shows that the harness
+  can reach the watched element record. A cover run of the harness with one
+  entry, run by hand with smtbmc and bitwuzla, reached a job's end record at
+  step 28 in 25 seconds and the issue of the watched read at step 37 after
+  16 minutes, and had reached neither its return nor its record when it was
+  stopped at 30 minutes, so such covers do not fit the proofs' time limit of
+  600 seconds. Boolector and btormc were slower. The planted faults of the
+  pairing proof were
   caught by lemmas in the induction step, not by the pairing property on a
   trace from reset. The lemmas copy the unit's state encodings, so a change
   to the internals of ``lh_aoa_fetch`` needs them updated.
