@@ -204,12 +204,12 @@ prints the CPU time of its builds and runs, the largest first.
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on each shipped build, waivers in `rtl/lint_waivers.vlt` with their reasons |
+| `make lint` | Verilator `-Wall` and slang on each shipped build and on the estimator and the tracker, waivers in `rtl/lint_waivers.vlt` with their reasons |
 | `make elab` | Yosys `read_slang` on the whole design; fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
 | `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, and of the estimator's result order, read pairing, job queue and progress bounds, in `dv/formal/` |
-| `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC and the estimator) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
+| `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC, the estimator and the tracker) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
 | `make pnr` | layout of the units within 40,000 cells, or of any module of either block with its parameters (`LH_UNIT="<module>[:P=V,...] ..."`), then `syn/pnr_check.py` on the flow's reports, by hand (30 minutes to over two hours a unit) |
