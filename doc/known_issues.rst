@@ -193,8 +193,14 @@ Kalman tracker
   reset ``QV``) and the settled ``p_vv`` drifts from the double-precision
   value. The fix is a wider covariance format and a per-track exponent for
   ``S^-1``, in the model and in predict, association and update.
-* The synthesis of the tracker (``make synth``), its layout, the gate-level
-  runs of its netlist and its proofs have not been run.
+* The synthesis of the tracker (``make synth``), its layout and the
+  gate-level runs of its netlist have not been run. Of its proofs only the
+  job queue of the control unit is in ``make formal`` (``trk_ctrl_queue``,
+  unbounded by pdr, with a cover run), and its properties are not yet bound
+  into the tracker's testbench. The proofs that association assigns no
+  measurement twice, that the table changes only in the commit, that live
+  IDs differ, and the progress bounds of fetch and the writer are not
+  written or not yet decided.
 * The chain test (``make chain-trk``) holds every target at a fixed delay, so
   its ranges never move and the sign of ``TAU_SCALE`` that it programs
   (negative, since a positive Doppler bin of the radio model is a closing

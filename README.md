@@ -183,8 +183,8 @@ runs outside CI (about 4 CPU-minutes):
 | --- | --- | --- | --- |
 | Lhotse-ISAC lists into the tracker, three targets, six frames at `M` = 128 | every target has one confirmed track within 0.6 bin and 2.5 units, no other confirmed track, every track list word equal to the model | every target confirmed on the third list, errors up to 0.215 bin and 1.44 units, no other confirmed track, 408 of 408 words equal | `make chain-trk` |
 
-The tracker's synthesis, layout, gate-level runs and proofs are not done yet
-(see the known issues).
+The tracker's synthesis, layout and gate-level runs are not done yet, and of
+its proofs only the job queue is (see the known issues).
 
 ## Running
 
@@ -208,7 +208,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make elab` | Yosys `read_slang` on the whole design; fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
-| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, and of the estimator's result order, read pairing, job queue and progress bounds, in `dv/formal/` |
+| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, and of the estimator's result order, read pairing, job queue and progress bounds, and the tracker's job queue, in `dv/formal/` |
 | `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC, the estimator and the tracker) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
