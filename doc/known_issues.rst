@@ -205,8 +205,7 @@ Kalman tracker
   its ranges never move and the sign of ``TAU_SCALE`` that it programs
   (negative, since a positive Doppler bin of the radio model is a closing
   target) is not shown by the run. The Lhotse-ISAC specification does not
-  say whether a positive velocity bin is closing or opening. The proof harnesses of the job queue and of the
-  association are being written and are not in ``make formal`` yet.
+  say whether a positive velocity bin is closing or opening.
 * ``trk_list1024`` takes 56,071 clocks with two association rounds. The
   three-round worst case of 64 tracks on one spot is measured on the
   association unit alone (97,354 clocks in ``trk_assoc_full``), not in a
