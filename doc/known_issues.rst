@@ -18,7 +18,7 @@ Not yet run or not met
   meets setup (+1,709.8 ps) but missed hold by 1.57 ps at BC on 17 endpoints
   in its first attempt. With the flow's 10 ps hold margin its second attempt
   passes every check (+3.92 ps hold at BC). The rotator ``lh_fft_rotator`` of a
-  256-point span (34,857 cells) has not been laid out, and the other modules
+  256-point span (34,857 cells) passes every check, and the other modules
   have not been sized or laid out. The second layout of ``lh_ingest``
   (24,115 cells) was stopped in detailed route, in the first iteration at
   80% with 3,052 violations left, after 95 minutes of detailed route at up

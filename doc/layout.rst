@@ -125,7 +125,7 @@ out on its own (``make pnr LH_UNIT=lh_fft_rotator:SPAN=256,SPATIAL=0``). With
 =========================================  ==========  ======================
 Module and parameters                      Cells       Layout
 =========================================  ==========  ======================
-``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      not yet laid out
+``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      laid out, passed
 ``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, passed
 ``lh_refdiv_lane``                         19,098      laid out
 =========================================  ==========  ======================
@@ -248,6 +248,32 @@ check                              passed
 With the margin the flow inserted 191 hold buffers in clock tree synthesis
 and 35 more after global route, and the layout has 155 more standard cells
 than the first attempt.
+
+The rotator of the 256-point span, the largest module of the transform core
+below 40,000 cells, passed every check in its first attempt:
+
+=================================  =====================
+Quantity                           ``lh_fft_rotator``
+                                   ``SPAN=256``
+=================================  =====================
+cells after synthesis              34,857
+standard cells after layout        36,117
+RAM macros                         0
+standard-cell area                 4,412.0 um²
+macro area                         0
+utilization                        40.8%
+worst setup slack (WC)             +1,212.12 ps
+total negative setup slack         0
+worst hold slack (both corners)    +13.15 ps (WC)
+hold violations                    0
+router DRC violations              0
+unrouted nets                      none
+run time                           85.9 min
+peak memory                        10.41 GB
+check                              passed
+=================================  =====================
+
+The flow inserted 166 hold buffers in clock tree synthesis.
 
 Estimator
 ---------

@@ -281,7 +281,7 @@ Sign-off figures:
 | Proofs | every proof passes, depth stated if bounded | 16 of 16, all unbounded (k-induction or pdr), 6 of them the estimator's | `make formal` |
 | Mutation rows, both blocks | each killed, proved equivalent or at most two waivers a block | 55 killed, 6 proved equivalent with eqy, 3 waived (M003, M018, M043) | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps on the RTL with the channel map, before the quarter-LSB clutter mean, 815,735 cells, units kept (638,361 cells and +1,028.8 ps before the channel map) | `make synth SYNTH_KEEP_UNITS=1` |
-| Layout of every unit or module within 40,000 cells, both blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 5 of 6 finished runs pass, among them `lh_aoa_snap`; `lh_fft_sdf_stage` of delay 128 missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route (see the layout table below) | `make pnr LH_UNIT=<module>` |
+| Layout of every unit or module within 40,000 cells, both blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 7 of 8 finished runs pass, among them `lh_aoa_snap`, `lh_fft_rotator` and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route (see the layout table below) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass on that netlist (815,735 cells), 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
@@ -327,6 +327,7 @@ machine shared with other jobs.
 | `lh_refdiv_lane` | 19,098 | +1,653.68 ps | +5.57 ps (WC) | 0 | 31.4 min, 6.34 GB | pass |
 | `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` | 6,527 | +1,709.80 ps | -1.57 ps (BC), 17 endpoints | 0 | 76.8 min, 4.03 GB | hold missed (first attempt) |
 | `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0`, second attempt with the 10 ps hold margin | 6,527 | +1,711.71 ps | +3.92 ps (BC) | 0 | 52.7 min, 3.12 GB | pass |
+| `lh_fft_rotator:SPAN=256,SPATIAL=0` | 34,857 | +1,212.12 ps | +13.15 ps (WC) | 0 | 85.9 min, 10.41 GB | pass |
 | `lh_aoa_snap` | 17,786 | +1,703.85 ps | +25.35 ps (BC) | 0 | 163.3 min, 6.29 GB | pass |
 | `lh_aoa_peak` | 21,670 | +1,380.62 ps after global route | +10.20 ps (BC) after global route | | stopped in detailed route after 135 min | no figure |
 
