@@ -1,5 +1,5 @@
 # Synthesis on ASAP7: Lhotse-ISAC in its default build (CFAR_EN = 1,
-# MAP_EXPORT_EN = 1), the estimator, or any unit of either
+# MAP_EXPORT_EN = 1), the estimator, the tracker, or any unit of them
 
 # LH_UNIT selects one module of the design as the top, for layout unit by unit.
 # Every unit reads the whole file list, and the flow elaborates only what the
@@ -13,9 +13,9 @@ export DESIGN_NICKNAME = $(LH_UNIT)
 
 LH_ROOT := $(realpath $(dir $(DESIGN_CONFIG))..)
 
-# Sources in the order of the simulation file lists. The estimator and its
-# units read their own list.
-LH_FILE_LIST := $(if $(filter lh_aoa%,$(LH_UNIT)),rtl/lh_aoa.f,rtl/lh_isac.f)
+# Sources in the order of the simulation file lists. The estimator, the
+# tracker and their units read their own lists.
+LH_FILE_LIST := $(if $(filter lh_aoa%,$(LH_UNIT)),rtl/lh_aoa.f,$(if $(filter lh_trk%,$(LH_UNIT)),rtl/lh_trk.f,rtl/lh_isac.f))
 export VERILOG_FILES = $(addprefix $(LH_ROOT)/,$(shell cd $(LH_ROOT) && awk -f syn/flist.awk $(LH_FILE_LIST)))
 export SDC_FILE      = $(LH_ROOT)/syn/constraint.sdc
 
