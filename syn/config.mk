@@ -39,10 +39,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# The flow counts constant tables as memories. The largest is the 1024 x 26
-# reciprocal ROM of the corner turn, which is mapped to logic, so the limit is
-# raised to its size. syn/memcheck.tcl still holds every RAM to 4,096 bits.
-export SYNTH_MEMORY_MAX_BITS = 26624
+# The flow counts constant tables as memories. The largest are the 1024 x 26
+# reciprocal ROM of the corner turn and the 1024 x 28 one of the tracker, which
+# are mapped to logic, so the limit is raised to their size. syn/memcheck.tcl
+# still holds every RAM to 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = $(if $(filter lh_trk%,$(LH_UNIT)),28672,26624)
 
 # Corners
 export CORNER       = WC
