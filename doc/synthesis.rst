@@ -368,6 +368,61 @@ is unconstrained (``u_fetch.o_axi_rready``), whose input depends only on
 reset, for the same reason as the one in Lhotse-ISAC. No setup slack is
 negative, so no path is reported for an RTL fix.
 
+Tracker
+-------
+
+``make synth SYNTH_TOP=lh_trk`` synthesizes the Kalman tracker alone, from
+``rtl/lh_trk.f``, in ``build/synth-lh_trk/``. Its reciprocal table
+(1024 x 28) is the largest constant table of the design, so for the tracker
+and its units ``syn/config.mk`` raises the flow's memory limit to 28,672
+bits. The RAMs are the measurement RAM (1024 entries, 14 macros of 512x8),
+the working set and the track table (64 slots each, in 64x25 and 64x28
+macros) and the claims of the association unit (64x20). The run below took
+about 9 minutes with ``SYNTH_CORES=4``, 7 of them in the flow's synthesis
+step at a peak of 0.94 GB, on a machine shared with the test suite.
+
+===================================  ==============
+Quantity                             Value
+===================================  ==============
+cells                                166,908
+flip-flops                           19,029
+RAM macros                           51 (14 512x8, 16 64x25, 8 64x28, 13 64x20)
+clock gates (ICG)                    1
+standard-cell area                   22,189 um²
+macro area                           4,786 um²
+total area                           26,975 um²
+endpoints timed                      20,714
+worst setup slack (WC)               +1,192.7 ps
+total negative slack (WC)            0
+worst slack at an ICG enable pin     +2,511.1 ps
+===================================  ==============
+
+Flip-flops and worst setup endpoint of every unit at the slow corner, from
+``timing/slack_by_unit.txt``:
+
+==================  ==========  ==========  ===========================================
+Unit                Flip-flops  Slack (ps)  Worst path
+==================  ==========  ==========  ===========================================
+``u_predict``       1,537       1,192.7     ``step_r`` to the multiplier's partial
+                                            product ``high_low_r``
+``u_assoc``         7,807       1,195.9     gate lane 1, ``qprod_r_high_r`` to
+                                            ``quad_r`` (quadratic form)
+``u_update``        5,272       1,245.7     Kalman multiplier, partial products to
+                                            ``o_product``
+``u_fetch``         587         1,453.8     ``u_ctrl.o_last_ts`` to ``diff_r``
+                                            (time-stamp difference)
+``u_wr``            2,534       1,720.0     ``i_axi_awready`` to ``next_addr_r``
+``u_ctrl``          1,278       1,868.4     ``i_apb_paddr`` to ``o_apb_prdata``
+ports                           1,977.4     a register to ``o_axi_wdata``
+``u_clock_gate``                2,511.1     ``i_test_en`` to the ICG enable
+==================  ==========  ==========  ===========================================
+
+Flops are counted by instance name in the netlist, and 14 flops lost their
+names in mapping. The worst paths are the split multipliers of prediction,
+gate and update, each of which leaves more than a third of the period. One
+endpoint is unconstrained (``u_wr.bready_r``), whose input depends only on
+reset. The tracker is above 40,000 cells, so it is laid out unit by unit.
+
 Gate-level simulation
 ---------------------
 
