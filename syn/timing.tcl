@@ -146,7 +146,9 @@ close $icg_report
 puts [exec cat $reports/wns.txt $reports/tns.txt $reports/slack_by_unit.txt \
   $reports/icg_enable.txt]
 
-if {$icg_count == 0} {
+# Each block has its clock gate at the top, and most units have none
+set blocks {lh_isac lh_aoa lh_trk}
+if {$icg_count == 0 && [lsearch -exact $blocks $::env(DESIGN_NAME)] >= 0} {
   error "timing: no $icg_cell in the netlist"
 }
 if {$icg_failing > 0} {
