@@ -67,8 +67,8 @@ Not yet run or not met
 
 * The corner turn now keeps the clutter mean to a quarter LSB, which widens
   the Doppler window multiplier from 18 x 17 to 20 x 17 bits. The last
-  synthesis of Lhotse-ISAC ran before this change, so that path is not yet
-  timed.
+  synthesis of the whole of Lhotse-ISAC ran before this change. The engine
+  alone meets timing with it (synthesis.rst, Doppler engine alone).
 
 Open points
 -----------

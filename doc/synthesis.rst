@@ -315,6 +315,22 @@ Each request comes from a flop, so the worst path to an enable pin is the
 test enable from its port.
 
 
+Doppler engine alone
+~~~~~~~~~~~~~~~~~~~~
+
+Keeping the clutter mean to a quarter LSB widened the Doppler window
+multiplier from 18 x 17 to 20 x 17 bits after the runs above. We timed it
+with ``make synth SYNTH_TOP=lh_doppler``, which synthesizes the engine alone
+from the same file list and constraints (149,433 cells, 17,262 flip-flops,
+23,675 um², about 9 minutes with ``SYNTH_CORES=4``). No setup slack is
+negative. The window product runs from the read data of the window macro
+through the multiplier into ``s1_re_r`` and ``s1_im_r`` in one stage and has
++1,220.0 ps, beside +1,214.3 ps for the channel power (``u_acc``) and
++1,220.7 ps in the transform (``u_fft``), so the wider multiplier is not the
+engine's worst path. Port delays here are those of a block, so the paths from
+the engine's ports are pessimistic.
+
+
 Estimator
 ---------
 
@@ -562,7 +578,7 @@ Such a netlist also gives exact cells and area by unit. The run below is
 ``make synth SYNTH_KEEP_UNITS=1 SYNTH_CORES=2`` on the RTL with the
 channel map and the time stamp, before the clutter mean was kept to a
 quarter LSB (which widens the Doppler window multiplier from 18 x 17 to
-20 x 17 bits, not yet synthesized). Its synthesis step took 2 h 28 min at the
+20 x 17 bits, timed on its own in Doppler engine alone). Its synthesis step took 2 h 28 min at the
 lowest priority on the shared machine, at 2.5 GB.
 
 ==============  =========  ==========  ======  ===========
