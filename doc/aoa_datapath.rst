@@ -38,40 +38,75 @@ entry is walked like any other with zero cells.
 Beamformer
 ----------
 
-The azimuth stage takes the whole snapshot and forms the 64 outputs in the
-order ``4 p + m``, one a clock, each a 4-term complex dot product with four
-twiddle look-ups (operands, products, sum, rounding). The outputs go into one
-half of a ping-pong buffer of 2 x 64 complex 20-bit values, kept in flops
-because the elevation stage reads the four rows of a column in one clock. The
-snapshot register is free again after output 63 has been issued, so the next
-snapshot can be taken about 65 clocks after the previous one.
+The azimuth stage works on one snapshot at a time and issues one complex
+term a clock, so a snapshot takes exactly 256 clocks, which is also the time
+of an entry in the elevation stage. A step counter of 8 bits walks the
+snapshot:
 
-The elevation stage reads a full half and forms the 256 beams in grid order
-through the same four stages. When the peak unit holds off, the whole
-elevation pipeline stops, and the half is released after beam 255 has been
-issued. When the other half is full by then, the stage goes straight on with
-it, so the stage issues one beam every clock of a long list and an entry
-takes exactly 256 clocks. The entry tag travels down the pipeline with every
-beam.
+=========  ====================================================
+Step bits  Meaning
+=========  ====================================================
+7-4        azimuth bin ``p``
+3-2        array row ``m``
+1-0        term ``n``, so bits 3-0 are the element ``4 m + n``
+=========  ====================================================
 
-Both stages are built from one module, ``lh_aoa_dot``, which forms one output
-a clock from four complex operands and a grid bin ``k`` (``p`` in azimuth,
-``q`` in elevation). It looks up ``T[(n (k + 8)) mod 16]`` for each term
-``n``, registers operands and twiddles, takes the 16 real products in the
-next stage and the exact sums in the one after, and rounds the sums behind
-that register. A tag of ``TAG_W`` bits travels with each output. All three
-stages hold while ``i_advance`` is low, and an operand is taken only when
-``i_valid`` and ``i_advance`` are both high. The azimuth stage advances every
-clock and writes the rounded output into the buffer, and the elevation stage
-advances with the beam handshake and registers the rounded output into
-``o_beam``, which is its fourth stage.
+The four terms of output ``B1[m][p]`` are summed in the accumulator of the
+dot product, and the rounded output is written into a column buffer. A
+column holds the four rows of one ``p`` (4 x 2 x 20 bits), and the buffer
+has two halves of 16 columns, one half per entry, kept in flops because the
+elevation stage reads a whole column in one clock. Every output is complete
+3 clocks after its last term, so column ``p`` of a snapshot whose first term
+issues in clock 0 is written in clock ``16 p + 18`` when nothing waits.
 
-=========  ========  =========  ======================================
-Instance   ``IN_W``  ``OUT_W``  ``TAG_W``
-=========  ========  =========  ======================================
-azimuth    18        20         7 (buffer half, output index)
-elevation  20        22         68 (beam index, ``lh_aoa_beam_tag_t``)
-=========  ========  =========  ======================================
+The elevation stage forms the 256 beams of an entry in grid order through
+the same stages, reading column ``p`` for beams ``16 p`` to ``16 p + 15``.
+It starts a column as soon as the last row of that column is written, so on
+the first entry of a list it runs one column behind the azimuth stage, and
+the first beam issues 19 clocks after the first term. Both stages then use
+one column every 16 clocks. When the peak unit holds off, the whole
+elevation pipeline stops and the azimuth stage runs on.
+
+Both stages count entries modulo 4, and the low bit of the count selects the
+half. Column ``p`` of entry ``e`` goes where entry ``e - 2`` had its column
+``p``, so the azimuth stage issues a term of that column only once the
+elevation stage is past it. The azimuth stage can therefore be up to 31
+columns ahead. A counter of written columns (6 bits, entry count and column)
+advances with every fourth row, and the elevation stage issues while its
+own column is below that count.
+
+The snapshot register is released with the last term of a snapshot, and a
+waiting snapshot is taken in that same clock, so a long list keeps the
+azimuth stage busy every clock. The entry tag of a half is copied from the
+snapshot register while the azimuth stage works on the entry, but only after
+the elevation stage has left entry ``e - 2``, which used the same half. The
+elevation stage passes it down its pipeline with every beam, and it stays
+steady until the last beam of the entry has issued.
+
+Both stages are built from one module, ``lh_aoa_dot``, which forms the
+dot product of four complex operands with the twiddles of a grid bin ``k``
+(``p`` in azimuth, ``q`` in elevation). Its ``TERMS`` operands come in
+together with the number of the first of them (``i_term``), and it looks up
+``T[(n (k + 8)) mod 16]`` for each term ``n``, registers operands and
+twiddles, takes the real products in the next stage and the exact sum in the
+one after, and rounds the sum behind that register. With ``TERMS`` below 4
+the sum stage adds the products to its register from ``i_first`` to
+``i_last`` and offers the output after the last term. The sum is exact in
+both cases, so the result does not depend on how the terms are split. A tag
+of ``TAG_W`` bits goes with each output. All three stages hold while
+``i_advance`` is low, and an operand is taken only when ``i_valid`` and
+``i_advance`` are both high. The azimuth stage advances every clock, and the
+elevation stage advances with the beam handshake and registers the rounded
+output into ``o_beam``, which is its fourth stage.
+
+=========  =========  ========  =========  ===========  ====================================
+Instance   ``TERMS``  ``IN_W``  ``OUT_W``  Multipliers  ``TAG_W``
+=========  =========  ========  =========  ===========  ====================================
+azimuth    1          18        20         4            8 (entry count, ``p``, ``m``)
+elevation  4          20        22         16           68 (beam index, ``lh_aoa_beam_tag_t``)
+=========  =========  ========  =========  ===========  ====================================
+
+Each multiplier is 18 bits (the twiddle) by ``IN_W`` bits.
 
 Peak unit
 ---------
@@ -111,11 +146,11 @@ only its own flag in word 3, so the results stay in list order.
 Abort
 -----
 
-``i_abort`` clears the slots, the buffer halves, the power RAM halves, every
-pipeline valid bit and the output registers of all three units in one clock.
-A transfer offered in the abort cycle is dropped. The RAM and buffer contents
-are left as they are, because nothing reads a half that has not been
-written again.
+``i_abort`` clears the slots, the entry, step and column counters of the
+beamformer, the power RAM halves, every pipeline valid bit and the output
+registers of all three units in one clock. A transfer offered in the abort
+cycle is dropped. The RAM and buffer contents are left as they are, because
+nothing reads a half or a column that has not been written again.
 
 Constant tables
 ---------------
@@ -143,8 +178,10 @@ Unit              Cells    Area (um2)  Worst slack  Worst path
 ``lh_aoa_peak``   21,670   3,701       1.76 ns      22 x 22 beam power square, 1.48 ns
 ================  =======  ==========  ===========  ====================================
 
-The beamformer is the largest unit, because both stages have four complex
-multipliers and the azimuth buffer is 5,120 flops.
+The beamformer is the largest unit, because of its multipliers and the 5,120
+flops of its column buffer. Its row was measured while the azimuth stage
+still had 16 multipliers and four twiddle look-ups, so it does not show the
+folded azimuth stage yet.
 
 Unit testbench
 --------------
@@ -177,3 +214,20 @@ Test                Checks, besides the reference
 ==================  ============================================================
 
 Each test runs in well under a second of CPU time.
+
+``dv/units/aoa_beam`` drives the beamformer alone and compares every beam,
+with its index, ``last`` and tag, with a reference of the beamforming rules
+in the Numerics section of the specification. Snapshots carry random values up to ``|Z| < 2^16``,
+full-scale values, or a plane wave on a grid point, which gives the largest
+beams. Besides random backpressure, the beam ready is held low for 300 to
+1500 clocks at random, which lets the azimuth stage refill a half while the
+elevation stage still reads it. A test fails if this never happens.
+
+===================  ========================================================
+Test                 Checks, besides the reference
+===================  ========================================================
+``aoa_beam_random``  snapshot gaps, backpressure and holds, half refills
+``aoa_beam_abort``   aborts at random points, then a clean stream
+``aoa_beam_rate``    no gaps or backpressure, exactly 256 clocks an entry
+===================  ========================================================
+

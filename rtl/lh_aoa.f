@@ -1,4 +1,5 @@
 rtl/lh_aoa_pkg.sv
+rtl/lh_round_pkg.sv
 rtl/lh_ram_sp.sv
 rtl/lh_clock_gate.sv
 rtl/lh_fifo.sv
