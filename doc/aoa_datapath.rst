@@ -135,7 +135,7 @@ The fit pipeline has seven stages: the two drops ``a`` and ``b``, then
 ``D = a + b`` and ``N = a - b``, the leading one of ``D``, the table index and
 ``Nt`` by two barrel shifts, the reciprocal look-up, the 17 x 17 product, and
 the rounding of the offset. A zero ``D`` gives a zero offset. The beam power
-is converted to binary32 in three stages beside the fit. A power whose exact
+is converted to binary32 by ``lh_float`` in five stages beside the fit. A power whose exact
 value is below ``2^-126`` gives 0, and one that rounds past the largest finite
 value gives 0x7F7F_FFFF.
 

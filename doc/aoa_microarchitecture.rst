@@ -2,7 +2,8 @@ Angle-of-arrival estimator microarchitecture
 ============================================
 
 This page describes how the units of the estimator talk to each other. The
-ports and registers seen from outside are in aoa_interface.rst. Types and
+ports and registers seen from outside are in the estimator's interface
+specification. Types and
 widths named here are in ``rtl/lh_aoa_pkg.sv`` and the wiring is in
 ``rtl/lh_aoa.sv``. Every ``valid``/``ready`` pair follows the AXI4-Stream
 rules: a transfer happens in a cycle where both are high, ``valid`` never
@@ -89,17 +90,22 @@ Snapshot to beamformer to peak
 The snapshot unit gathers the 16 records of an entry into one of two slots,
 aligns and calibrates them (``lh_aoa_snap_t``, 18-bit ``Z`` per element and
 the snapshot exponent) and offers the slot to the beamformer, which takes all
-16 values at once. The beamformer forms the 64 azimuth outputs into one half
-of its ping-pong buffer and, from the other half, the 256 elevation outputs,
-one per clock, in grid index order ``g = 16 p + q`` with ``last`` on
-``g = 255``. ``lh_aoa_beam_tag_t`` travels with every beam of the entry. The
+16 values at once. The beamformer forms the 64 azimuth outputs one term a
+clock into a column buffer of two halves and, one column behind, the 256
+elevation outputs, one per clock, in grid index order ``g = 16 p + q`` with
+``last`` on ``g = 255``. ``lh_aoa_beam_tag_t`` goes with every beam. The
 peak unit writes the 256 powers into one half of its own ping-pong buffer
 while it tracks the maximum, then reads the four neighbours from that half,
 fits, and offers the result entry (``lh_aoa_result_t``: the 128-bit entry
-beat and whether it carries a flag) to the result writer.
+beat and whether it carries a flag) to the result writer. The beam power in
+the entry comes from ``lh_float``, the binary32 converter of the Doppler
+engine. The peak unit turns off its subnormal results and its infinity, so a
+power below ``2^-126`` gives 0 and one past the largest finite value gives
+0x7F7F_FFFF.
 
-An entry holds each stage for 256 clocks at most, so the elevation stage
-sets the pace of one entry per 256 clocks.
+An entry holds each stage for 256 clocks at most. The azimuth stage of the
+beamformer and its elevation stage both take exactly 256 clocks an entry, and
+together they set the pace of one entry per 256 clocks.
 
 Port lists
 ----------
@@ -450,7 +456,8 @@ Unit                 Handshake                                                Bo
 The fetch proof also checks that AR holds its address and length until it is
 taken and that no more reads are outstanding than the unit's limit. Progress
 of the snapshot, beamformer and peak links is not proved. They are covered
-by the cycle counts of ``aoa_dsp_rate`` and ``aoa_list1024``.
+by the cycle counts of ``aoa_beam_rate``, ``aoa_dsp_rate`` and
+``aoa_list1024``.
 
 The harnesses assume what the rest of the block guarantees: one job at a
 time, at most one abort pulse per job and never in the cycle of the start,

@@ -3,6 +3,7 @@ rtl/lh_round_pkg.sv
 rtl/lh_ram_sp.sv
 rtl/lh_clock_gate.sv
 rtl/lh_fifo.sv
+rtl/lh_float.sv
 rtl/lh_aoa_ctrl.sv
 rtl/lh_aoa_fetch.sv
 rtl/lh_aoa_twiddle_rom.sv

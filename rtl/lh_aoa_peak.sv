@@ -33,11 +33,7 @@ module lh_aoa_peak
   localparam int PROD_FRAC_W = 20;
   localparam int FIT_STAGES = 7;
   localparam int STEP_W = 5;
-  localparam int FLOAT_EXP_W = 11;
-  localparam int FLOAT_BIAS = 127;
-  localparam int FLOAT_MIN_EXP = -126;
-  localparam int FLOAT_FRAC_W = 23;
-  localparam logic [31:0] FLOAT_MAX = 32'h7F7F_FFFF;
+  localparam int SCALE_W = SNAP_EXP_W + 1;
   localparam int GRID_STEP_W = $clog2(GRID_STEP);
   localparam logic [DIR_W-1:0] DIR_ORIGIN = 16'h8000;
   localparam int DIR_SQ_W = 2 * DIR_W + 1;
@@ -359,7 +355,9 @@ module lh_aoa_peak
 
   assign prod_whole = f6_prod_r[PROD_W-1:PROD_FRAC_W];
   assign prod_frac = f6_prod_r[PROD_FRAC_W-1:0];
-  assign prod_up = prod_frac[PROD_FRAC_W-1] && ((|prod_frac[PROD_FRAC_W-2:0]) || prod_whole[0]);
+  assign prod_up = lh_round_pkg::round_up_even(
+      prod_whole[0], prod_frac[PROD_FRAC_W-1], |prod_frac[PROD_FRAC_W-2:0]
+  );
 
   always_ff @(posedge i_clk) begin
     f7_offset_r <= f6_zero_r ? '0 : DIR_W'(prod_whole) + DIR_W'(prod_up);
@@ -389,45 +387,32 @@ module lh_aoa_peak
   end
 
   // Beam power as binary32, settled long before the last step
-  logic [LEAD_W-1:0] fl1_lead_r;
-  logic signed [FLOAT_EXP_W-1:0] fl1_exp_r;
-  logic fl1_zero_r;
-  logic [POWER_W-1:0] fl2_norm_r;
-  logic signed [FLOAT_EXP_W-1:0] fl2_exp_r;
-  logic fl2_zero_r;
-  logic [31:0] float_next;
-  logic [31:0] float_r;
+  logic float_start;
+  logic signed [SCALE_W-1:0] float_scale;
+  logic float_valid;
+  logic [CELL_W-1:0] float_r;
+  logic unused_float_tag;
 
-  always_ff @(posedge i_clk) begin
-    fl1_lead_r <= leading_one(DEN_W'(fit_power_r));
-    fl1_exp_r  <= FLOAT_EXP_W'(fit_tag_r.exponent) <<< 1;
-    fl1_zero_r <= fit_power_r == '0;
+  assign float_start = fit_run_r && fit_step_r == '0;
+  assign float_scale = SCALE_W'(fit_tag_r.exponent) <<< 1;
 
-    fl2_norm_r <= fit_power_r << (LEAD_W'(POWER_W - 1) - fl1_lead_r);
-    fl2_exp_r  <= fl1_exp_r + FLOAT_EXP_W'(fl1_lead_r);
-    fl2_zero_r <= fl1_zero_r;
-  end
-
-  always_comb begin
-    logic [FLOAT_FRAC_W-1:0] frac;
-    logic guard;
-    logic sticky;
-    logic [FLOAT_EXP_W+FLOAT_FRAC_W-1:0] packed_value;
-    frac = fl2_norm_r[POWER_W-2-:FLOAT_FRAC_W];
-    guard = fl2_norm_r[POWER_W-2-FLOAT_FRAC_W];
-    sticky = |fl2_norm_r[POWER_W-3-FLOAT_FRAC_W:0];
-    packed_value = {fl2_exp_r + FLOAT_EXP_W'(FLOAT_BIAS), frac} +
-        (FLOAT_EXP_W + FLOAT_FRAC_W)'(guard && (sticky || frac[0]));
-    if (fl2_zero_r || fl2_exp_r < FLOAT_EXP_W'(FLOAT_MIN_EXP)) begin
-      float_next = '0;
-    end else if ($signed(packed_value[FLOAT_EXP_W+FLOAT_FRAC_W-1:FLOAT_FRAC_W]) >= 255) begin
-      float_next = FLOAT_MAX;
-    end else begin
-      float_next = {1'b0, packed_value[30:0]};
-    end
-  end
-
-  always_ff @(posedge i_clk) float_r <= float_next;
+  lh_float #(
+      .VALUE_W     (POWER_W),
+      .EXP2_W      (SCALE_W),
+      .TAG_W       (1),
+      .SUBNORMAL_EN(1'b0),
+      .SATURATE_EN (1'b1)
+  ) u_float (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(float_start),
+      .i_value(fit_power_r),
+      .i_scale(float_scale),
+      .i_tag  (1'b0),
+      .o_valid(float_valid),
+      .o_data (float_r),
+      .o_tag  (unused_float_tag)
+  );
 
   // Result entry
   lh_aoa_entry_flags_t flags;
@@ -480,6 +465,9 @@ module lh_aoa_peak
   a_fit_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       f0_valid |-> fit_power_r >= f0_low && fit_power_r >= f0_high);
+  a_float_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      float_valid |-> fit_step_r < STEP_DONE);
   a_result_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
       o_result_valid && !i_result_ready |=> o_result_valid && $stable(

@@ -298,7 +298,7 @@ module lh_ctdma_rd
   // Rounding, bin buffer write
   function automatic logic signed [SAMPLE_W-1:0] round_shifted(shifted_t value);
     logic up;
-    up = value.guard && (value.sticky || value.floor_value[0]);
+    up = lh_round_pkg::round_up_even(value.floor_value[0], value.guard, value.sticky);
     return value.floor_value + SAMPLE_W'(up);
   endfunction
 
@@ -415,7 +415,8 @@ module lh_ctdma_rd
       logic up;
       floor_value = m3_product_r[PRODUCT_W-1:MEAN_SHIFT];
       fraction = m3_product_r[MEAN_SHIFT-1:0];
-      up = fraction[MEAN_SHIFT-1] && ((|fraction[MEAN_SHIFT-2:0]) || floor_value[0]);
+      up = lh_round_pkg::round_up_even(floor_value[0], fraction[MEAN_SHIFT-1],
+                                       |fraction[MEAN_SHIFT-2:0]);
       mean = MEAN_W'(floor_value + $bits(floor_value)'(up));
       if (!clutter_r) mean = '0;
       if (m3_step_r[0]) mean_r[m3_step_r[CH_W+1]][m3_step_r[CH_W:1]].q <= mean;

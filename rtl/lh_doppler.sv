@@ -326,7 +326,8 @@ module lh_doppler
   function automatic logic signed [ENTRY_W-1:0] round_even(input logic signed [WPROD_W-1:0] value);
     logic signed [WPROD_W-WIN_FRAC_W-1:0] whole;
     whole = value[WPROD_W-1:WIN_FRAC_W];
-    if (value[WIN_FRAC_W-1] && ((|value[WIN_FRAC_W-2:0]) || whole[0])) whole = whole + 1'b1;
+    if (lh_round_pkg::round_up_even(whole[0], value[WIN_FRAC_W-1], |value[WIN_FRAC_W-2:0]))
+      whole = whole + 1'b1;
     return ENTRY_W'(whole);
   endfunction
 

@@ -1,16 +1,18 @@
-// Conversion of channel-summed power to IEEE-754 binary32
+// Conversion of an unsigned power to IEEE-754 binary32
 //
 // A cell stands for value * 2^scale. The pipeline finds the leading one,
 // picks the right shift that leaves 24 significant bits (or fewer for a
 // subnormal result), shifts with round and sticky bits, and rounds to nearest
 // even. Zero gives +0.0 and a result past the largest finite value gives
-// +infinity.
-module lh_float
-  import lh_pkg::*;
-#(
+// +infinity. With SUBNORMAL_EN off a result below 2^-126 gives +0.0, and with
+// SATURATE_EN on an overflow gives the largest finite value.
+module lh_float #(
     parameter int VALUE_W = 62,
-    parameter int EXP2_W  = 10,
-    parameter int TAG_W   = 8
+    parameter int EXP2_W = 10,
+    parameter int TAG_W = 8,
+    parameter bit SUBNORMAL_EN = 1'b1,
+    parameter bit SATURATE_EN = 1'b0,
+    localparam int FLOAT_W = 32
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -19,7 +21,7 @@ module lh_float
     input  logic signed [ EXP2_W-1:0] i_scale,
     input  logic        [  TAG_W-1:0] i_tag,
     output logic                      o_valid,
-    output logic        [ CELL_W-1:0] o_data,
+    output logic        [FLOAT_W-1:0] o_data,
     output logic        [  TAG_W-1:0] o_tag
 );
 
@@ -30,6 +32,8 @@ module lh_float
   localparam int SUB_SHIFT = BIAS + MANT_W - 2;
   localparam int AMOUNT_W = 7;
   localparam int E_W = EXP2_W + 2;
+  localparam logic [FLOAT_W-1:0] FLOAT_INF = 32'h7F80_0000;
+  localparam logic [FLOAT_W-1:0] FLOAT_MAX = 32'h7F7F_FFFF;
   // A right shift past VALUE_W leaves only sticky bits, so any larger shift
   // is cut to VALUE_W + 1
   localparam int SHIFT_MAX = VALUE_W + 1;
@@ -94,7 +98,7 @@ module lh_float
     normal_shift = E_W'(lead2_r) - E_W'(MANT_W - 1);
     sub_shift = -E_W'(SUB_SHIFT) - E_W'(scale2_r);
     subnormal = (biased <= 0);
-    shift = subnormal ? sub_shift : normal_shift;
+    shift = (subnormal && SUBNORMAL_EN) ? sub_shift : normal_shift;
   end
 
   always_ff @(posedge i_clk) begin
@@ -148,16 +152,18 @@ module lh_float
   // Stage 5: round and pack
   logic [MANT_W:0] rounded;
   logic signed [E_W-1:0] exp_field;
-  logic [CELL_W-1:0] packed_cell;
+  logic [FLOAT_W-1:0] packed_cell;
 
   always_comb begin
-    rounded = {1'b0, mant4_r} + (MANT_W + 1)'(round4_r && (sticky4_r || mant4_r[0]));
+    rounded = {1'b0, mant4_r} +
+        (MANT_W + 1)'(lh_round_pkg::round_up_even(mant4_r[0], round4_r, sticky4_r));
     if (subnormal4_r) exp_field = rounded[MANT_W-1] ? E_W'(1) : E_W'(0);
     else if (rounded[MANT_W]) exp_field = biased4_r + 1'b1;
     else exp_field = biased4_r;
 
-    if (zero4_r) packed_cell = '0;
-    else if (!subnormal4_r && exp_field >= E_W'(255)) packed_cell = 32'h7F80_0000;
+    if (zero4_r || (subnormal4_r && !SUBNORMAL_EN)) packed_cell = '0;
+    else if (!subnormal4_r && exp_field >= E_W'(255))
+      packed_cell = SATURATE_EN ? FLOAT_MAX : FLOAT_INF;
     else if (rounded[MANT_W]) packed_cell = {1'b0, exp_field[EXP_FIELD_W-1:0], rounded[MANT_W-1:1]};
     else packed_cell = {1'b0, exp_field[EXP_FIELD_W-1:0], rounded[MANT_W-2:0]};
   end

@@ -194,36 +194,51 @@ def read_data(path):
     return branches, points
 
 
-def read_units(lists):
-    """Unit of each file, from the file lists that name it directly."""
-    units = {}
-    for path in sorted(lists, key=lambda name: name.endswith("lh_isac.f")):
-        unit = os.path.basename(path)[3:-2]
+def read_lists(paths):
+    """Files and -f lists named directly by each file list, following the -f
+    lines, with every list read once."""
+    lists = {}
+    pending = list(paths)
+    while pending:
+        path = pending.pop(0)
+        if path in lists:
+            continue
+        files, included = [], []
+        lists[path] = (files, included)
+        if not os.path.isfile(path):
+            error(f"missing file list {path}")
+            continue
         with open(path) as file_list:
             for text in file_list:
                 text = text.strip()
-                if text and not text.startswith("-"):
-                    units.setdefault(text, unit)
+                if text.startswith("-f "):
+                    included.append(text[3:].strip())
+                elif text and not text.startswith("-"):
+                    files.append(text)
+        pending += included
+    return lists
+
+
+def list_units(lists, paths):
+    """Unit of each file, from the file lists that name it directly."""
+    units = {}
+    for path in sorted(paths, key=lambda name: name.endswith("lh_isac.f")):
+        unit = os.path.basename(path)[3:-2]
+        for name in lists[path][0]:
+            units.setdefault(name, unit)
     return units
 
 
-def read_list(path, seen=None):
+def list_files(lists, path, seen=None):
     """Files of a file list, following its -f lines."""
     seen = set() if seen is None else seen
-    files = []
     if path in seen:
-        return files
+        return []
     seen.add(path)
-    if not os.path.isfile(path):
-        error(f"missing file list {path}")
-        return files
-    with open(path) as file_list:
-        for text in file_list:
-            text = text.strip()
-            if text.startswith("-f "):
-                files += read_list(text[3:].strip(), seen)
-            elif text and not text.startswith("-"):
-                files.append(text)
+    files, included = lists[path]
+    files = list(files)
+    for name in included:
+        files += list_files(lists, name, seen)
     return files
 
 
@@ -323,7 +338,8 @@ def main():
             error(f"{args.exclusions}:{number}: '{selector}' matches no line of {pattern}")
 
     # Figures per file and unit
-    units = read_units(args.units)
+    lists = read_lists(args.units + args.blocks)
+    units = list_units(lists, args.units)
     rows = []
     unit_sums = defaultdict(lambda: [0, 0, 0, 0])
     for path in files:
@@ -367,7 +383,7 @@ def main():
     blocks = [os.path.basename(path)[:-2] for path in args.blocks]
     owners = defaultdict(set)
     for name, path in zip(blocks, args.blocks):
-        for listed in read_list(path):
+        for listed in list_files(lists, path):
             owners[listed].add(name)
     groups = {name: [0, 0, 0, 0] for name in blocks + ["shared"]}
     members = defaultdict(list)

@@ -1,4 +1,4 @@
-tb_aoa_dsp_SRC := rtl/lh_aoa_pkg.sv rtl/lh_round_pkg.sv rtl/lh_ram_sp.sv rtl/lh_aoa_twiddle_rom.sv \
+tb_aoa_dsp_SRC := rtl/lh_aoa_pkg.sv rtl/lh_round_pkg.sv rtl/lh_ram_sp.sv rtl/lh_float.sv rtl/lh_aoa_twiddle_rom.sv \
   rtl/lh_aoa_recip_rom.sv rtl/lh_aoa_dot.sv rtl/lh_aoa_snap.sv rtl/lh_aoa_beam.sv rtl/lh_aoa_peak.sv \
   dv/units/aoa_dsp/tb_aoa_dsp.sv
 # The reference loops would otherwise be unrolled into tens of megabytes of C++
