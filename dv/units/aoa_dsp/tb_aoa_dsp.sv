@@ -843,6 +843,123 @@ module tb_aoa_dsp;
     end
   endtask
 
+  // Word 2 by the Beam power rules, rounded from the binary64 encoding
+  function automatic logic [31:0] spec_power(real value);
+    logic [63:0] bits;
+    int exponent;
+    longint mant;
+    longint rest;
+    if (value < 2.0 ** -126) return 32'h0;
+    bits = $realtobits(value);
+    exponent = int'(bits[62:52]) - 1023;
+    mant = longint'({1'b1, bits[51:29]});
+    rest = longint'(bits[28:0]);
+    if (rest > (longint'(1) <<< 28) || (rest == (longint'(1) <<< 28) && mant[0])) mant++;
+    if (mant == (longint'(1) <<< 24)) begin
+      mant = mant >>> 1;
+      exponent++;
+    end
+    if (exponent > 127) return 32'h7F7F_FFFF;
+    return {1'b0, 8'(exponent + 127), 23'(mant)};
+  endfunction
+
+  // Sixteen nearly equal cells summing to (x, y). The beam at (8, 8) meets
+  // only T[0], so it is exactly 16 (x + jy) and the power word stands for
+  // (x^2 + y^2) x 4^exponent. Small sums are scaled up first so that the
+  // cells stay equal and the maximum stays at broadside.
+  function automatic entry_t broadside(int x, int y, int exponent);
+    entry_t item;
+    bit flip_i;
+    bit flip_q;
+    while (2 * x <= 32752 && 2 * y <= 32752 && exponent > -120) begin
+      x *= 2;
+      y *= 2;
+      exponent--;
+    end
+    item   = blank_entry();
+    flip_i = 1'($urandom_range(1));
+    flip_q = 1'($urandom_range(1));
+    for (int e = 0; e < 16; e++) begin
+      item.i[e] = x / 16 + int'(e < x % 16);
+      item.q[e] = y / 16 + int'(e < y % 16);
+      if (flip_i) item.i[e] = -item.i[e];
+      if (flip_q) item.q[e] = -item.q[e];
+      item.e[e] = exponent;
+    end
+    item.want_p = 8;
+    item.want_q = 8;
+    return item;
+  endfunction
+
+  // Peak powers from below 2^-149 to just above 2^-126, as x, y and the
+  // exponent. At exponent -78 a sum of 128 is 2^-149 and one of 2^30 is 2^-126.
+  task automatic run_subnormal();
+    int points[16][3] = '{
+        '{6, 5, -78},
+        '{8, 0, -78},
+        '{8, 1, -78},
+        '{11, 2, -78},
+        '{8, 8, -78},
+        '{11, 3, -78},
+        '{1000, 700, -78},
+        '{23170, 23170, -78},
+        '{26117, 19790, -78},
+        '{28215, 16663, -78},
+        '{25827, 20167, -78},
+        '{13215, 9685, -77},
+        '{16384, 0, -77},
+        '{16384, 1, -77},
+        '{16385, 0, -77},
+        '{28215, 16664, -78}
+    };
+    int normal;
+    normal = 0;
+
+    // directed edges
+    for (int index = 0; index < 16; index++) begin
+      entry_t item;
+      logic [127:0] beat;
+      logic [31:0] want;
+      int peak_p;
+      int peak_q;
+      real value;
+      longint sum;
+      sum = longint'(points[index][0]) * points[index][0] +
+          longint'(points[index][1]) * points[index][1];
+      value = real'(sum) * 2.0 ** (2 * points[index][2]);
+      want = spec_power(value);
+      item = broadside(points[index][0], points[index][1], points[index][2]);
+      beat = reference(item, cur_cal_en, cur_cal, peak_p, peak_q);
+      if (peak_p != 8 || peak_q != 8 || beat[95:64] !== want) begin
+        $error("point %0d: reference peak (%0d, %0d) power %h, the rules give %h at (8, 8)", index,
+               peak_p, peak_q, beat[95:64], want);
+        errors++;
+      end
+      if (want != 0) normal++;
+      send_paced(item);
+    end
+    if (normal != 4) begin
+      $error("%0d of the points are normal, 4 were meant to be", normal);
+      errors++;
+    end
+
+    // Plane waves between about 2^-147 and 2^-129. Cells of at most 2048 x
+    // sqrt(2) bound S0 by 2^39 (1 + 1e-5), so every power here is below 2^-126.
+    for (int index = 0; index < 8; index++) begin
+      entry_t item;
+      logic [127:0] beat;
+      int peak_p;
+      int peak_q;
+      item = plane_wave(random_direction(), random_direction(), -88 + $urandom_range(8), 0, 1);
+      beat = reference(item, cur_cal_en, cur_cal, peak_p, peak_q);
+      if (beat[95:64] !== 32'h0) begin
+        $error("plane wave %0d: reference power %h below 2^-126", index, beat[95:64]);
+        errors++;
+      end
+      send_paced(item);
+    end
+  endtask
+
   // Abort at random points, then a clean stream behind it
   task automatic run_abort();
     for (int round = 0; round < 12; round++) begin
@@ -934,6 +1051,7 @@ module tb_aoa_dsp;
       "single_row": run_single_row();
       "failed": run_failed();
       "exponents": run_exponents();
+      "subnormal": run_subnormal();
       "cal": begin
         set_cal(1'b1, 1'b0);
         run_random(30);
@@ -961,6 +1079,7 @@ module tb_aoa_dsp;
       "edge": require(hits_invisible > 0 && hits_visible > 0, "visible and invisible results");
       "failed": require(hits_elem_error > 0 && hits_invisible > 0, "failed elements");
       "exponents": require(hits_saturated > 0 && hits_underflow > 0, "saturated and zero powers");
+      "subnormal": require(hits_underflow >= 20, "zero powers from the subnormal range");
       "abort": require(dropped > 0, "entries dropped by abort");
       default: ;
     endcase

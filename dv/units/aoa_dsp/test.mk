@@ -63,3 +63,7 @@ aoa_dsp_abort_SEED := 27
 TESTS += aoa_dsp_rate
 aoa_dsp_rate_TOP := tb_aoa_dsp
 aoa_dsp_rate_ARGS := +test=rate +seed=29
+
+TESTS += aoa_dsp_subnormal
+aoa_dsp_subnormal_TOP := tb_aoa_dsp
+aoa_dsp_subnormal_ARGS := +test=subnormal +seed=31
