@@ -53,10 +53,12 @@ Not yet run or not met
   ``lh_aoa_wr`` and both ``lh_aoa_dot`` instances have not been laid out,
   and the rest of the beamformer (the azimuth buffer, its read multiplexers
   and the control) has no layout of its own.
-* The channel map's reorder buffers are eight flop arrays of 4,096 bits
-  (32 kbit of flops), each just under the size at which ``lh_ram_sp`` maps to
-  a macro. In synthesis the map export is now 162,691 cells with 34,664
-  flops (synthesis.rst), and no layout has been run on it.
+* The channel map's reorder buffers are on four register-file macros
+  (``fakeregfile_128x64``), whose Liberty files state neither the polarity of
+  the write mask nor what a read of a word being written returns. Our models
+  assume that a set mask bit writes its data bit, and the wrapper never reads
+  a word in the clock it is written. The map export with these buffers has
+  not been laid out.
 * Frames that the abort and gap tests plan by hand have no watch on the
   ports, so their time stamps are only compared across their own headers,
   and a wrong stamp at the source would not show there. The scene tests

@@ -254,13 +254,33 @@ sticky bit, and stage four rounds to nearest even. The limits already allow
 for a rounding that would reach 2048, so the first fitting shift is the
 final one and no second pass is needed. An all-zero value gets ``E = -128``.
 
-Cells are written into one of two reorder buffers, each four ``lh_ram_sp`` of
-128 x 32 (a row of ``M_MAX`` cells). Cell ``d`` goes to lane ``d mod 4`` at
-address ``d / 4``, so the unit writes one cell per clock in the FFT's order
-and reads a whole beat of four cells in natural order per clock. The first
-value of a row claims a buffer, and the export takes no value of a new row
-while both buffers are claimed, so the conversion pipeline never has to stop.
-A buffer is claimed until its row burst has read its last beat.
+Cells are written into one of two reorder buffers, each a row of ``M_MAX``
+cells. The two buffers share four lane RAMs, each an ``lh_ram_tp`` of 256 x 32
+with one write port and one read port, and the buffer is the top address bit.
+Cell ``d`` of buffer ``b`` goes to lane ``d mod 4`` at address
+``b * 128 + d / 4``, so the unit writes one cell per clock in the FFT's order
+into one buffer while a row burst reads a whole beat of four cells in natural
+order per clock from the other. The first value of a row claims a buffer, and
+the export takes no value of a new row while both buffers are claimed, so the
+conversion pipeline never has to stop. A buffer is claimed until its row
+burst has read its last beat. A burst reads only a full buffer and a cell is
+written only into a buffer that is not full, so a write and a read in the
+same clock always go to different buffers.
+
+In synthesis each lane RAM is one ``fakeregfile_128x64``, the largest of the
+platform's 1R1W register file macros, so the export has four of them. Two
+consecutive cells of a lane share a 64-bit macro word, with address bit 0
+choosing the half, and the write mask writes only that half. We pack along
+the address rather than putting the two buffers side by side in a word,
+because then a write and a read at the same row position would meet in one
+macro word, and the Liberty model does not say what such a read returns. As
+packed, a write and a read in one clock are a buffer apart and so always in
+different words, which ``lh_mapx`` asserts. Two unpacked macros per lane
+would also work but take eight macros and twice the area. ``lh_ram_tp``
+chooses the shape and the packing itself, like ``lh_ram_sp``, and both its
+behavioural array and the macro model return inverted data for a read that
+meets a write to its macro word, so a user that breaks the rule fails in
+simulation with or without the macros.
 
 The two maps share the unit's single burst job, its beat FIFO and AXI ID 2.
 At a frame start the unit writes the map's opening header and then the
@@ -274,7 +294,8 @@ takes ``M / 4`` clocks plus a few of overhead against ``M`` clocks to fill the
 next row, so the two buffers keep up whenever the memory takes a beat per
 clock. The unit tests measured 1,048,576 values of a
 512-symbol frame pair taken in 1,049,468 clocks with a fast memory
-(``make run-mapx_chan_m512``).
+(``make run-mapx_chan_m512``), and the same on the register file models
+(``mapx_chan_m512_macros``).
 
 Detector
 --------
@@ -341,10 +362,12 @@ is forced open by reset.
 RAMs
 ----
 
-Every RAM is an ``lh_ram_sp``, a single-port array with one access per clock.
-With ``LH_ASAP7_MACROS`` defined, as in synthesis, an array over 4,096 bits is
-tiled from the platform's fakeram macros. Otherwise it is a behavioural
-array.
+Every RAM but one is an ``lh_ram_sp``, a single-port array with one access
+per clock. With ``LH_ASAP7_MACROS`` defined, as in synthesis, an array over
+4,096 bits is tiled from the platform's fakeram macros. Otherwise it is a
+behavioural array. The channel map's reorder buffers need a write and a read
+in every clock, so they are ``lh_ram_tp`` arrays, which map to the
+register-file macros in the same way (Map export).
 
 Read data is valid in the cycle after the read, and only in that cycle. The
 next edge of the RAM's clock may change it, whether that edge writes, reads

@@ -4,12 +4,14 @@
 // Cells are packed four to a beat into one of two row banks, and a full bank
 // becomes one write burst while the next row fills the other bank. Channel
 // map values are converted to cells and written at their natural Doppler
-// index into one of two reorder buffers of four cell-wide lanes, so a full
-// buffer reads out a beat per clock. Every frame starts with its header
-// writes with VALID clear, sends its rows only after their B responses, and
-// ends with the final headers once every row has its B response. One burst
-// job runs at a time and feeds a short beat FIFO from a bank, a buffer or the
-// header registers, so the W beats leave without gaps.
+// index into one of two reorder buffers. The buffers share four cell-wide
+// two-port lane RAMs, with the buffer as the top address bit, so a cell goes
+// into one buffer in the same clock as a beat comes out of the other. Every
+// frame starts with its header writes with VALID clear, sends its rows only
+// after their B responses, and ends with the final headers once every row
+// has its B response. One burst job runs at a time and feeds a short beat
+// FIFO from a bank, a buffer or the header registers, so the W beats leave
+// without gaps.
 module lh_mapx
   import lh_pkg::*;
 (
@@ -159,6 +161,7 @@ module lh_mapx
   logic chan_cell_valid;
   logic [CELL_W-1:0] chan_cell;
   logic chan_cell_row_end;
+  logic chan_read_en;
 
   // Beat path
   logic fetch_en;
@@ -170,7 +173,7 @@ module lh_mapx
   logic fetch_last_r;
   logic [AXI_DATA_W-1:0] hdr_beat_r;
   logic [1:0][AXI_DATA_W-1:0] bank_rdata;
-  logic [1:0][AXI_DATA_W-1:0] chan_rdata;
+  logic [AXI_DATA_W-1:0] chan_rdata;
   logic [AXI_DATA_W-1:0] fifo_wdata;
   logic fifo_empty;
   logic fifo_full;
@@ -448,35 +451,26 @@ module lh_mapx
       chan_addr_r[chan_slot.buffer] <= chan_frame_base_r + row_offset(flen_r, chan_slot.row);
   end
 
-  // Reorder buffers, cell d in lane d mod 4
-  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_chan_buffer
-    logic read_en;
+  // Reorder buffers, cell d of buffer b in lane d mod 4 at {b, d / 4}
+  assign chan_read_en = fetch_en && !job_header_r && job_chan_r;
 
-    assign read_en = fetch_en && !job_header_r && job_chan_r && job_bank_r == 1'(buffer);
+  for (genvar lane = 0; lane < CELLS_PER_BEAT; lane++) begin : g_chan_lane
+    logic write_en;
 
-    for (genvar lane = 0; lane < CELLS_PER_BEAT; lane++) begin : g_lane
-      logic write_en;
+    assign write_en = chan_cell_valid && chan_slot.doppler[1:0] == 2'(lane);
 
-      assign write_en = chan_cell_valid && chan_slot.buffer == 1'(buffer) &&
-          chan_slot.doppler[1:0] == 2'(lane);
-
-      lh_ram_sp #(
-          .DEPTH(LANE_DEPTH),
-          .WIDTH(CELL_W)
-      ) u_lane (
-          .i_clk  (i_clk),
-          .i_ce   (write_en || read_en),
-          .i_we   (write_en),
-          .i_addr (write_en ? chan_slot.doppler[SYM_W-1:2] : fetch_beat_r[LANE_AW-1:0]),
-          .i_wdata(chan_cell),
-          .o_rdata(chan_rdata[buffer][lane*CELL_W+:CELL_W])
-      );
-
-`ifndef SYNTHESIS
-      a_one_access :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_en && read_en));
-`endif
-    end
+    lh_ram_tp #(
+        .DEPTH(2 * LANE_DEPTH),
+        .WIDTH(CELL_W)
+    ) u_lane (
+        .i_clk  (i_clk),
+        .i_we   (write_en),
+        .i_waddr({chan_slot.buffer, chan_slot.doppler[SYM_W-1:2]}),
+        .i_wdata(chan_cell),
+        .i_re   (chan_read_en),
+        .i_raddr({job_bank_r, fetch_beat_r[LANE_AW-1:0]}),
+        .o_rdata(chan_rdata[lane*CELL_W+:CELL_W])
+    );
   end
 
   // Header contents, taken when the header job starts
@@ -590,7 +584,7 @@ module lh_mapx
   end
 
   assign fifo_wdata = fetch_header_r ? hdr_beat_r
-                    : fetch_chan_r ? chan_rdata[fetch_bank_r] : bank_rdata[fetch_bank_r];
+                    : fetch_chan_r ? chan_rdata : bank_rdata[fetch_bank_r];
   assign fifo_pop = o_w_valid && i_w_ready;
 
   lh_fifo #(
@@ -672,6 +666,18 @@ module lh_mapx
   a_chan_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     chan_cell_valid |-> !chan_full_r[chan_slot.buffer]);
+
+  // Reorder buffers: a job reads only a full buffer, so a read and a write
+  // in one clock are always a buffer apart, in different lane RAM words
+  a_chan_read_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chan_read_en |-> chan_full_r[job_bank_r]);
+  a_chan_buffers_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chan_read_en && chan_cell_valid |-> chan_slot.buffer != job_bank_r);
+  a_chan_read_in_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chan_read_en |-> int'(fetch_beat_r) < LANE_DEPTH);
 `endif
 
 endmodule

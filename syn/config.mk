@@ -51,11 +51,12 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros, every shape that lh_ram_sp can choose
+# RAM macros, every shape that lh_ram_sp and lh_ram_tp can choose
 LH_RAM_MACROS  = fakeram7_256x32 fakeram7_256x34 fakeram_256x64 fakeram_256x128
 LH_RAM_MACROS += fakeram7_256x256 fakeram7_128x64 fakeram7_2048x39 fakeram_512x8
 LH_RAM_MACROS += fakeram_64x20 fakeram7_64x21 fakeram_64x22 fakeram7_64x25
 LH_RAM_MACROS += fakeram7_64x28 fakeram_32x46
+LH_RAM_MACROS += fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS  = $(foreach macro,$(LH_RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(LH_RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2

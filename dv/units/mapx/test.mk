@@ -56,3 +56,17 @@ mapx_chan_errors_SEED := 13
 TESTS += mapx_chan_slow_memory
 mapx_chan_slow_memory_TOP := tb_mapx
 mapx_chan_slow_memory_ARGS := +test=chan_slow_memory
+
+# Channel map tests with the reorder buffers on the ASAP7 register file models
+tb_mapx_macros_SRC := $(tb_mapx_SRC)
+tb_mapx_macros_MODULE := tb_mapx
+tb_mapx_macros_FLAGS := +define+LH_ASAP7_MACROS
+
+TESTS += mapx_chan_m512_macros
+mapx_chan_m512_macros_TOP := tb_mapx_macros
+mapx_chan_m512_macros_ARGS := +test=chan_m512
+
+TESTS += mapx_chan_mixed_macros
+mapx_chan_mixed_macros_TOP := tb_mapx_macros
+mapx_chan_mixed_macros_ARGS := +test=chan_mixed
+mapx_chan_mixed_macros_SEED := 23
