@@ -384,6 +384,35 @@ is unconstrained (``u_fetch.o_axi_rready``), whose input depends only on
 reset, for the same reason as the one in Lhotse-ISAC. No setup slack is
 negative, so no path is reported for an RTL fix.
 
+Azimuth stage folded
+~~~~~~~~~~~~~~~~~~~~
+
+The azimuth stage of the beamformer now issues one complex term a clock
+instead of a whole output of four terms, so it keeps the 256-clock entry time
+with 4 multipliers instead of 16 (aoa_datapath.rst, Beamformer). The runs
+below were made on the same day, with ``SYNTH_CORES=4``. The one before the
+fold ran the flow's synthesis and the timing script directly, because
+``make synth`` now stops at its memory check on that RTL: the azimuth
+buffer ``u_beam.b1_r`` was one flop array of 5,120 bits. The fold keeps the
+buffer in two flop banks of 2,560 bits, one per half. The run after the fold
+came before the peak unit took its binary32 converter from ``lh_float``.
+
+===================================  ==============  ==============
+Quantity                             Before          After
+===================================  ==============  ==============
+cells                                171,878         153,492
+flip-flops                           19,267          18,812
+flip-flops of ``u_beam``             7,714           7,256
+total area (cells and macros)        23,472 um²      21,224 um²
+worst setup slack (WC)               +1,465.3 ps     +1,405.5 ps
+worst slack at an ICG enable pin     +2,510.8 ps     +2,510.8 ps
+===================================  ==============  ==============
+
+The fold saves 18,386 cells, 10.7% of the estimator. The worst path of both
+runs is a twiddle product of the elevation stage. The azimuth accumulator,
+from the products into the sum register that feeds back into itself, has
++1,409.7 ps (``u_beam.u_az_dot`` in ``timing/slack_by_instance.txt``).
+
 Tracker
 -------
 
