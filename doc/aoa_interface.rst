@@ -410,6 +410,14 @@ wraps to the aliased point near ``u = 1`` and the other way round.
 ``INVISIBLE`` is set when ``u^2 + v^2 > 2^30`` with ``u`` and ``v`` as signed
 integers.
 
+For one plane wave without noise the fit has a bias of its own, because the
+beam of a 4-element aperture is not a parabola. A double-precision beamscan
+of the grid and fit above puts it at no more than 0.0019 along each axis for
+``|u|``, ``|v|`` up to 0.9. Against the true direction of a target at 20 dB
+SNR, with other targets in the map, the refined ``(u, v)`` must be within
+0.01 along each axis, which leaves room for noise and for the leakage of
+other cells.
+
 Beam power
 ~~~~~~~~~~
 

@@ -48,6 +48,28 @@ class lh_radio_synth;
     return lh_scene::nearest(x);
   endfunction
 
+  // Echo of every reflector on each bin, with the element phases of channel c
+  // when c is 0 or more
+  function void sum_paths(real time_s, int c, ref real echo_re[FFT_N], ref real echo_im[FFT_N]);
+    real angle;
+    real path_re;
+    real path_im;
+    for (int k = 0; k < FFT_N; k++) begin
+      echo_re[k] = 0.0;
+      echo_im[k] = 0.0;
+    end
+    for (int p = 0; p < scene.num_reflectors(); p++) begin
+      angle = 2.0 * PI * time_s * scene.doppler_hz(p) + scene.path_phase[p];
+      if (c >= 0) angle += scene.element_phase[p*NUM_CH+c];
+      path_re = scene.amplitude(p) * $cos(angle);
+      path_im = scene.amplitude(p) * $sin(angle);
+      for (int k = 0; k < FFT_N; k++) begin
+        echo_re[k] += path_re * delay_re[p][k] - path_im * delay_im[p][k];
+        echo_im[k] += path_re * delay_im[p][k] + path_im * delay_re[p][k];
+      end
+    end
+  endfunction
+
   // Frequency-domain echo of every reflector times the sent symbol, plus noise,
   // then the inverse transform, gain, cyclic prefix and clipping
   function void make_symbol(int symbol);
@@ -61,7 +83,6 @@ class lh_radio_synth;
     real path_im;
     real channel_re;
     real channel_im;
-    real angle;
     real noise_re;
     real noise_im;
     real noise_sigma;
@@ -71,33 +92,24 @@ class lh_radio_synth;
     time_s = real'(scene.symbol_start(symbol)) / scene.sample_rate;
     for (int k = 0; k < FFT_N; k++) begin
       lh_scene::transmitted(scene.reference(symbol, k), tx_re[k], tx_im[k]);
-      echo_re[k] = 0.0;
-      echo_im[k] = 0.0;
     end
 
     // Sum of paths before the channel phase
-    for (int p = 0; p < scene.num_reflectors(); p++) begin
-      angle   = 2.0 * PI * time_s * scene.doppler_hz(p) + scene.path_phase[p];
-      path_re = scene.amplitude(p) * $cos(angle);
-      path_im = scene.amplitude(p) * $sin(angle);
-      for (int k = 0; k < FFT_N; k++) begin
-        echo_re[k] += path_re * delay_re[p][k] - path_im * delay_im[p][k];
-        echo_im[k] += path_re * delay_im[p][k] + path_im * delay_re[p][k];
-      end
-    end
+    if (scene.element_phase.size() == 0) sum_paths(time_s, -1, echo_re, echo_im);
 
     cp = scene.cp_length(symbol);
     length = cp + FFT_N;
     re = new[FFT_N];
     im = new[FFT_N];
     for (int c = 0; c < NUM_CH; c++) begin
+      if (scene.element_phase.size() != 0) sum_paths(time_s, c, echo_re, echo_im);
       path_re = $cos(scene.channel_phase[c]);
       path_im = $sin(scene.channel_phase[c]);
       noise_sigma = $sqrt(scene.noise_var[c] / 2.0);
       for (int k = 0; k < FFT_N; k++) begin
         channel_re = echo_re[k] * path_re - echo_im[k] * path_im;
         channel_im = echo_re[k] * path_im + echo_im[k] * path_re;
-        scene.gaussian(5, symbol * NUM_CH + c, k, noise_re, noise_im);
+        scene.gaussian(5 + 8 * scene.noise_block, symbol * NUM_CH + c, k, noise_re, noise_im);
         re[k] = tx_re[k] * channel_re - tx_im[k] * channel_im + noise_sigma * noise_re;
         im[k] = tx_re[k] * channel_im + tx_im[k] * channel_re + noise_sigma * noise_im;
       end
@@ -127,7 +139,7 @@ class lh_radio_synth;
       sample_i[c] = new[count];
       sample_q[c] = new[count];
       for (int n = 0; n < count; n++) begin
-        scene.gaussian(6, block * NUM_CH + c, n, noise_re, noise_im);
+        scene.gaussian(6 + 8 * scene.noise_block, block * NUM_CH + c, n, noise_re, noise_im);
         sample_i[c][n] = to_sample(sigma * noise_re, clipped);
         sample_q[c][n] = to_sample(sigma * noise_im, clipped);
       end

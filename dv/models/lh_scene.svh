@@ -32,6 +32,12 @@ class lh_scene;
   real noise_var[NUM_CH];
   real gain;
 
+  // A block that serves part of an array gives each reflector an extra phase
+  // on each channel (index p x NUM_CH + c), and draws its noise from streams
+  // of its own. Empty phases and block 0 leave the scene as it was.
+  real element_phase[$];
+  int noise_block = 0;
+
   // Reference content
   bit guard_bands = 1'b1;
   bit dmrs_en = 1'b1;
