@@ -5,7 +5,7 @@ mode prove
 abc scorr; dc2; dretime; pdr
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DCHECK_PROGRESS lh_aoa_pkg.sv lh_fifo.sv lh_aoa_wr.sv lh_aoa_wr_props_bind.sv lh_aoa_wr_formal.sv --top lh_aoa_wr_formal
+read_slang -DFORMAL -DSYNTHESIS -DCHECK_PROGRESS lh_aoa_pkg.sv lh_fifo.sv lh_aoa_wr.sv lh_aoa_wr_props_bind.sv lh_axi_slave_formal.sv lh_aoa_wr_formal.sv --top lh_aoa_wr_formal
 prep -top lh_aoa_wr_formal
 async2sync
 chformal -lower
@@ -16,4 +16,5 @@ sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w lh_aoa_wr_formal
 ../../rtl/lh_fifo.sv
 ../../rtl/lh_aoa_wr.sv
 lh_aoa_wr_props_bind.sv
+lh_axi_slave_formal.sv
 lh_aoa_wr_formal.sv

@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DCHECK_PROGRESS lh_pkg.sv lh_fifo.sv lh_axi_mst_skid.sv lh_axi_mst.sv lh_axi_mst_formal.sv lh_axi_mst_props_bind.sv --top lh_axi_mst_formal
+read_slang -DFORMAL -DSYNTHESIS -DCHECK_PROGRESS lh_pkg.sv lh_fifo.sv lh_axi_mst_skid.sv lh_axi_mst.sv lh_axi_slave_formal.sv lh_axi_mst_formal.sv lh_axi_mst_props_bind.sv --top lh_axi_mst_formal
 prep -top lh_axi_mst_formal
 
 [files]
@@ -14,5 +14,6 @@ prep -top lh_axi_mst_formal
 ../../rtl/lh_fifo.sv
 ../../rtl/lh_axi_mst_skid.sv
 ../../rtl/lh_axi_mst.sv
+lh_axi_slave_formal.sv
 lh_axi_mst_formal.sv
 lh_axi_mst_props_bind.sv

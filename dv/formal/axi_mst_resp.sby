@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS -DCHECK_RESP lh_pkg.sv lh_fifo.sv lh_axi_mst_skid.sv lh_axi_mst.sv lh_axi_mst_formal.sv --top lh_axi_mst_formal
+read_slang -DFORMAL -DSYNTHESIS -DCHECK_RESP lh_pkg.sv lh_fifo.sv lh_axi_mst_skid.sv lh_axi_mst.sv lh_axi_slave_formal.sv lh_axi_mst_formal.sv --top lh_axi_mst_formal
 prep -top lh_axi_mst_formal
 
 [files]
@@ -13,4 +13,5 @@ prep -top lh_axi_mst_formal
 ../../rtl/lh_fifo.sv
 ../../rtl/lh_axi_mst_skid.sv
 ../../rtl/lh_axi_mst.sv
+lh_axi_slave_formal.sv
 lh_axi_mst_formal.sv

@@ -128,25 +128,18 @@ module lh_aoa_fetch_formal
       .i_end_ready  (i_end_ready)
   );
 
-  // Slave: burst lengths and header kinds in issue order, and the beat of
-  // the oldest
+  // Slave, with the header kind of each burst as its tag
   typedef enum logic [1:0] {
     BURST_DATA,
     BURST_LIST_HEADER,
     BURST_MAP_HEADER
   } burst_e;
 
-  logic [OPEN_W-1:0] open_r;
-  logic [MAX_OUTSTANDING:0][AXI_LEN_W-1:0] open_len_r;
-  burst_e [MAX_OUTSTANDING:0] open_kind_r;
+  logic [OPEN_W-1:0] reads_open;
+  logic [MAX_OUTSTANDING:0][AXI_LEN_W-1:0] read_len;
+  logic [MAX_OUTSTANDING:0][1:0] read_kind;
+  logic [AXI_LEN_W-1:0] read_beat;
   burst_e ar_burst;
-  logic [AXI_LEN_W-1:0] beat_r;
-  logic [OPEN_W-1:0] open_slot;
-  logic r_fire;
-
-  assign r_fire = i_axi_rvalid && rready;
-  assign rlast = beat_r == open_len_r[0];
-  assign open_slot = open_r - OPEN_W'(r_fire && rlast);
 
   always_comb begin
     ar_burst = BURST_DATA;
@@ -154,25 +147,47 @@ module lh_aoa_fetch_formal
       ar_burst = araddr == job.list ? BURST_LIST_HEADER : BURST_MAP_HEADER;
   end
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      open_r <= '0;
-      beat_r <= '0;
-    end else begin
-      open_r <= open_r + OPEN_W'(arvalid && i_axi_arready) - OPEN_W'(r_fire && rlast);
-      if (r_fire) beat_r <= rlast ? '0 : beat_r + 1'b1;
-      if (r_fire && rlast) begin
-        for (int slot = 0; slot < MAX_OUTSTANDING; slot++) begin
-          open_len_r[slot]  <= open_len_r[slot+1];
-          open_kind_r[slot] <= open_kind_r[slot+1];
-        end
-      end
-      if (arvalid && i_axi_arready && open_slot <= OPEN_W'(MAX_OUTSTANDING)) begin
-        open_len_r[open_slot]  <= arlen;
-        open_kind_r[open_slot] <= ar_burst;
-      end
-    end
-  end
+  lh_axi_slave_formal #(
+      .WRITE_EN  (1'b0),
+      .ID_W      (AXI_ID_W),
+      .DATA_W    (AXI_DATA_W),
+      .LEN_W     (AXI_LEN_W),
+      .TAG_W     (2),
+      .READ_DEPTH(MAX_OUTSTANDING + 1),
+      .COUNT_W   (OPEN_W)
+  ) u_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_axi_arvalid(arvalid),
+      .i_axi_arready(i_axi_arready),
+      .i_axi_arlen  (arlen),
+      .i_ar_tag     (ar_burst),
+      .i_axi_rvalid (i_axi_rvalid),
+      .i_axi_rready (rready),
+      .i_axi_rid    (AXI_ID_READ),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (1'b0),
+      .i_axi_awvalid(1'b0),
+      .i_axi_awready(1'b0),
+      .i_axi_awid   ('0),
+      .i_axi_wvalid (1'b0),
+      .i_axi_wready (1'b0),
+      .i_axi_wlast  (1'b0),
+      .i_axi_bvalid (1'b0),
+      .i_axi_bready (1'b0),
+      .i_axi_bid    ('0),
+      .i_axi_bresp  ('0),
+      .o_read_open  (reads_open),
+      .o_read_len   (read_len),
+      .o_read_tag   (read_kind),
+      .o_read_beat  (read_beat),
+      .o_rlast      (rlast),
+      .o_r_held     (),
+      .o_write_open (),
+      .o_written    (),
+      .o_b_held     ()
+  );
 
   // Headers that pass every check, at M = 128, with a list count of 0 to 3.
   // Entry bursts are at most ENTRY_BURST beats, so a 4-beat burst is a
@@ -181,8 +196,8 @@ module lh_aoa_fetch_formal
 
   always_comb begin
     header_words = '0;
-    if (open_kind_r[0] == BURST_LIST_HEADER) begin
-      unique case (beat_r[1:0])
+    if (read_kind[0] == BURST_LIST_HEADER) begin
+      unique case (read_beat[1:0])
         2'd0: begin
           header_words[0] = LIST_MAGIC;
           header_words[HW_LIST_COUNT] = 32'(i_axi_rdata[HW_LIST_COUNT*32+:2]);
@@ -192,7 +207,7 @@ module lh_aoa_fetch_formal
         default: ;
       endcase
     end else begin
-      unique case (beat_r[1:0])
+      unique case (read_beat[1:0])
         2'd0: begin
           header_words[0] = CHAN_MAGIC;
           header_words[HW_CHAN_M] = 32'd128;
@@ -207,9 +222,6 @@ module lh_aoa_fetch_formal
   logic [COUNT_W-1:0] entries_r;
   logic [COUNT_W-1:0] closed_r;
   logic [3:0] abort_age_r;
-  logic r_hold_r;
-  logic [AXI_DATA_W-1:0] r_hold_data_r;
-  logic [1:0] r_hold_resp_r;
   logic [READ_COUNT_W-1:0] watch_r;
 
   always @(posedge i_clk) begin
@@ -217,7 +229,6 @@ module lh_aoa_fetch_formal
       entries_r <= '0;
       closed_r <= '0;
       abort_age_r <= 4'(ABORT_GAP);
-      r_hold_r <= 1'b0;
     end else begin
       if (i_job_start) begin
         entries_r <= '0;
@@ -228,10 +239,7 @@ module lh_aoa_fetch_formal
       end
       if (i_abort) abort_age_r <= '0;
       else if (abort_age_r != 4'(ABORT_GAP)) abort_age_r <= abort_age_r + 1'b1;
-      r_hold_r <= i_axi_rvalid && !rready;
     end
-    r_hold_data_r <= i_axi_rdata;
-    r_hold_resp_r <= i_axi_rresp;
     watch_r <= i_watch;
   end
 
@@ -259,13 +267,8 @@ module lh_aoa_fetch_formal
       // One abort pulse per job, never in the cycle of the start
       if (i_abort) assume (started_r && !u_props.aborted_r && !i_job_start);
 
-      // Slave: read data only for an outstanding burst, held until taken
-      if (i_axi_rvalid) assume (open_r != '0);
-      if (i_axi_rvalid && open_kind_r[0] != BURST_DATA) assume (i_axi_rdata == header_words);
-      if (r_hold_r) begin
-        assume (i_axi_rvalid);
-        assume (i_axi_rdata == r_hold_data_r && i_axi_rresp == r_hold_resp_r);
-      end
+      // Header beats from the slave
+      if (i_axi_rvalid && read_kind[0] != BURST_DATA) assume (i_axi_rdata == header_words);
     end
   end
 `endif
@@ -309,19 +312,19 @@ module lh_aoa_fetch_formal
     slot_kinds_match = 1'b1;
     slot_lengths_match = 1'b1;
     for (int slot = 0; slot < MAX_OUTSTANDING; slot++) begin
-      if (slot < int'(open_r)) begin
+      if (slot < int'(reads_open)) begin
         if (u_props.open_kind_r[slot] == 2'(KIND_ELEM)) open_elements++;
         if (u_props.open_kind_r[slot] == 2'(KIND_ENTRY)) open_entries++;
         if (u_props.open_kind_r[slot] == 2'(KIND_HDR))
-          open_header_beats += HDR_BEATS - (slot == 0 ? int'(beat_r) : 0);
+          open_header_beats += HDR_BEATS - (slot == 0 ? int'(read_beat) : 0);
         if (2'(u_props.open_kind_r[slot]) != u_dut.u_read_tags.store_r[
             1'(u_dut.u_read_tags.rd_ptr_r + 1'(slot + return_last))][3:2])
           slot_kinds_match = 1'b0;
-        if (u_props.open_kind_r[slot] == 2'd3 || open_kind_r[slot] == burst_e'(2'd3))
+        if (u_props.open_kind_r[slot] == 2'd3 || read_kind[slot] == burst_e'(2'd3))
           slot_kinds_match = 1'b0;
-        if ((u_props.open_kind_r[slot] == 2'(KIND_HDR)) != (open_kind_r[slot] != BURST_DATA))
+        if ((u_props.open_kind_r[slot] == 2'(KIND_HDR)) != (read_kind[slot] != BURST_DATA))
           slot_kinds_match = 1'b0;
-        if (open_len_r[slot] != (open_kind_r[slot] != BURST_DATA ? AXI_LEN_W'(HDR_BEATS - 1) : '0))
+        if (read_len[slot] != (read_kind[slot] != BURST_DATA ? AXI_LEN_W'(HDR_BEATS - 1) : '0))
           slot_lengths_match = 1'b0;
       end
     end
@@ -431,7 +434,7 @@ module lh_aoa_fetch_formal
     read_tag = '0;
     for (int slot = 0; slot < MAX_OUTSTANDING; slot++) begin
       read_tag = u_dut.u_read_tags.store_r[1'(u_dut.u_read_tags.rd_ptr_r+1'(slot+return_last))];
-      if (slot < int'(open_r) && u_props.open_kind_r[slot] == 2'(KIND_ELEM)) begin
+      if (slot < int'(reads_open) && u_props.open_kind_r[slot] == 2'(KIND_ELEM)) begin
         if (!owned(return_number, read_tag[1:0])) words_match = 1'b0;
         return_number++;
       end
@@ -478,7 +481,7 @@ module lh_aoa_fetch_formal
     if (!init_r) begin
 `ifdef CHECK_ORDER
       // Watched element read
-      assert (u_props.ar_count_r - u_props.r_count_r == READ_COUNT_W'(open_r));
+      assert (u_props.ar_count_r - u_props.r_count_r == READ_COUNT_W'(reads_open));
       assert (int'(u_props.element_reads_r) <= NUM_ELEM * CAP);
       assert (u_props.element_returns_r <= u_props.element_reads_r);
       assert (u_props.records_r <= u_props.element_returns_r);
@@ -491,7 +494,7 @@ module lh_aoa_fetch_formal
       assert (u_props.watch_issued_r == (u_props.element_reads_r > i_watch));
       assert (u_props.watch_returned_r == (u_props.element_returns_r > i_watch));
       assert (!u_props.watch_issued_r || u_props.watch_returned_r ||
-          (watch_slot < int'(open_r) && u_props.open_kind_r[watch_slot] == 2'(KIND_ELEM) &&
+          (watch_slot < int'(reads_open) && u_props.open_kind_r[watch_slot] == 2'(KIND_ELEM) &&
           elements_before == watch_number - int'(u_props.element_returns_r)));
       assert (u_props.aborted_r || loaded % NUM_ELEM == int'(u_dut.out_idx_r));
       assert (u_props.aborted_r || words_match);
@@ -510,14 +513,14 @@ module lh_aoa_fetch_formal
       assert (int'(u_dut.bursts_r) == int'(u_dut.rtag_count) + int'(u_dut.ar_valid_r) +
           int'(u_dut.req_valid_r));
       assert (int'(u_dut.rtag_count) == int'(u_props.open_r) + return_last);
-      assert (open_r == u_props.open_r);
+      assert (reads_open == u_props.open_r);
       assert (!u_dut.r_valid_q || !u_dut.rtag_empty);
-      assert (open_r != '0 || beat_r == '0);
-      assert (open_r == '0 || beat_r <= open_len_r[0]);
+      assert (reads_open != '0 || read_beat == '0);
+      assert (reads_open == '0 || read_beat <= read_len[0]);
       assert (slot_kinds_match);
       assert (slot_lengths_match);
       assert (!u_dut.r_valid_q || u_dut.r_last_q || (u_dut.rtag_head.kind == 2'(KIND_HDR) &&
-          open_r != '0 && beat_r != '0));
+          reads_open != '0 && read_beat != '0));
       assert (!u_dut.ar_valid_r || u_dut.ar_tag_r.kind != 2'd3);
       assert (!u_dut.req_valid_r || u_dut.req_r.kind != 2'd3);
       assert (!u_dut.ar_valid_r || u_dut.ar_tag_r.kind != 2'(KIND_ELEM) || u_dut.ar_len_r == '0);
@@ -666,6 +669,38 @@ module lh_aoa_fetch_formal
           u_dut.elem_empty && u_dut.entry_empty && !u_dut.elem_valid_r));
     end
   end
+`endif
+
+`ifdef CHECK_REACH_WATCH
+  // The watched read is issued, its data returns and its record leaves
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      cover (u_props.watch_issue);
+      cover (u_props.watch_return);
+      cover (u_props.watch_out);
+    end
+  end
+
+`endif
+`ifdef CHECK_REACH_END
+  // A job ends after the watched record has left. The slave and the sinks
+  // answer at once and nothing aborts, which keeps the 110-step trace cheap
+  // enough for BMC.
+  always @(*) begin
+    if (!init_r) begin
+      assume (i_rst_n);
+      assume (!i_abort);
+      assume (i_axi_arready && i_elem_ready && i_check_ready && i_end_ready);
+      assume (i_axi_rvalid == (reads_open != '0));
+      assume (i_axi_rresp == AXI_RESP_OKAY);
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n)
+      cover (end_valid && i_end_ready && !u_props.aborted_r && u_props.records_r > i_watch);
+  end
+
 `endif
 
   logic unused;

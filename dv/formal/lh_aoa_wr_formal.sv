@@ -152,22 +152,48 @@ module lh_aoa_wr_formal
       .o_job_done    (job_done)
   );
 
-  // Slave: bursts whose last beat is in and whose response is owed
-  logic [OPEN_W-1:0] written_r;
-  logic b_hold_r;
-  logic [1:0] b_hold_resp_r;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      written_r <= '0;
-      b_hold_r  <= 1'b0;
-    end else begin
-      written_r <= written_r + OPEN_W'(wvalid && i_axi_wready && wlast) -
-          OPEN_W'(i_axi_bvalid && bready);
-      b_hold_r <= i_axi_bvalid && !bready;
-      b_hold_resp_r <= i_axi_bresp;
-    end
-  end
+  // Slave: a response only once the last beat of a burst is in
+  lh_axi_slave_formal #(
+      .READ_EN     (1'b0),
+      .ID_W        (AXI_ID_W),
+      .DATA_W      (AXI_DATA_W),
+      .LEN_W       (AXI_LEN_W),
+      .COUNT_W     (OPEN_W),
+      .B_AFTER_AW  (1'b0),
+      .B_AFTER_LAST(1'b1)
+  ) u_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_axi_arvalid(1'b0),
+      .i_axi_arready(1'b0),
+      .i_axi_arlen  ('0),
+      .i_ar_tag     ('0),
+      .i_axi_rvalid (1'b0),
+      .i_axi_rready (1'b0),
+      .i_axi_rid    ('0),
+      .i_axi_rdata  ('0),
+      .i_axi_rresp  ('0),
+      .i_axi_rlast  (1'b0),
+      .i_axi_awvalid(awvalid),
+      .i_axi_awready(i_axi_awready),
+      .i_axi_awid   (awid),
+      .i_axi_wvalid (wvalid),
+      .i_axi_wready (i_axi_wready),
+      .i_axi_wlast  (wlast),
+      .i_axi_bvalid (i_axi_bvalid),
+      .i_axi_bready (bready),
+      .i_axi_bid    (AXI_ID_WRITE),
+      .i_axi_bresp  (i_axi_bresp),
+      .o_read_open  (),
+      .o_read_len   (),
+      .o_read_tag   (),
+      .o_read_beat  (),
+      .o_rlast      (),
+      .o_r_held     (),
+      .o_write_open (),
+      .o_written    (),
+      .o_b_held     ()
+  );
 
   // Records held while they wait
   logic check_hold_r;
@@ -228,11 +254,6 @@ module lh_aoa_wr_formal
         assume (i_result_valid);
         assume (i_result_tag == result_hold_tag_r && i_result_flagged == result_hold_flagged_r);
       end
-
-      // Slave: a response only for a burst whose beats are all in, held
-      // until taken
-      if (i_axi_bvalid) assume (written_r != '0);
-      if (b_hold_r) assume (i_axi_bvalid && i_axi_bresp == b_hold_resp_r);
     end
   end
 `endif

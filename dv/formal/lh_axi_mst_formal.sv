@@ -225,51 +225,63 @@ module lh_axi_mst_formal
     end
   end
 
-  // AXI slave bookkeeping: outstanding bursts per ID and held responses
+  // AXI slave with RLAST free, so read bursts of any length
   logic aw_fire;
   logic w_fire;
   logic b_fire;
-  logic ar_fire;
   logic r_fire;
-  logic [3:0][COUNT_W-1:0] aw_open_r;
-  logic [COUNT_W-1:0] ar_open_r;
-  logic b_hold_r;
-  logic [AXI_ID_W-1:0] b_hold_id_r;
-  logic [1:0] b_hold_resp_r;
-  logic r_hold_r;
-  logic [AXI_ID_W-1:0] r_hold_id_r;
-  logic [DATA_CHECK_W-1:0] r_hold_data_r;
-  logic [1:0] r_hold_resp_r;
-  logic r_hold_last_r;
+  logic [3:0][COUNT_W-1:0] aw_open;
+  logic [COUNT_W-1:0] ar_open;
+  logic b_held;
+  logic r_held;
 
   assign aw_fire = awvalid && i_axi_awready;
   assign w_fire  = wvalid && i_axi_wready;
   assign b_fire  = i_axi_bvalid && bready;
-  assign ar_fire = arvalid && i_axi_arready;
   assign r_fire  = i_axi_rvalid && rready;
 
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_open_r <= '0;
-      ar_open_r <= '0;
-      b_hold_r  <= 1'b0;
-      r_hold_r  <= 1'b0;
-    end else begin
-      for (int id = 0; id < 4; id++) begin
-        aw_open_r[id] <= aw_open_r[id] + COUNT_W'(aw_fire && awid == AXI_ID_W'(id)) -
-            COUNT_W'(b_fire && i_axi_bid == AXI_ID_W'(id));
-      end
-      ar_open_r <= ar_open_r + COUNT_W'(ar_fire) - COUNT_W'(r_fire && i_axi_rlast);
-      b_hold_r <= i_axi_bvalid && !bready;
-      b_hold_id_r <= i_axi_bid;
-      b_hold_resp_r <= i_axi_bresp;
-      r_hold_r <= i_axi_rvalid && !rready;
-      r_hold_id_r <= i_axi_rid;
-      r_hold_data_r <= i_axi_rdata;
-      r_hold_resp_r <= i_axi_rresp;
-      r_hold_last_r <= i_axi_rlast;
-    end
-  end
+  lh_axi_slave_formal #(
+      .ID_W        (AXI_ID_W),
+      .DATA_W      (DATA_CHECK_W),
+      .LEN_W       (AXI_LEN_W),
+      .READ_DEPTH  (RD_OUTSTANDING),
+      .READ_LENGTHS(1'b0),
+      .COUNT_W     (COUNT_W),
+      .B_AFTER_AW  (1'b1),
+      .B_AFTER_LAST(1'b0)
+  ) u_slave (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_axi_arvalid(arvalid),
+      .i_axi_arready(i_axi_arready),
+      .i_axi_arlen  (arlen),
+      .i_ar_tag     (1'b0),
+      .i_axi_rvalid (i_axi_rvalid),
+      .i_axi_rready (rready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast),
+      .i_axi_awvalid(awvalid),
+      .i_axi_awready(i_axi_awready),
+      .i_axi_awid   (awid),
+      .i_axi_wvalid (wvalid),
+      .i_axi_wready (i_axi_wready),
+      .i_axi_wlast  (wlast),
+      .i_axi_bvalid (i_axi_bvalid),
+      .i_axi_bready (bready),
+      .i_axi_bid    (i_axi_bid),
+      .i_axi_bresp  (i_axi_bresp),
+      .o_read_open  (ar_open),
+      .o_read_len   (),
+      .o_read_tag   (),
+      .o_read_beat  (),
+      .o_rlast      (),
+      .o_r_held     (r_held),
+      .o_write_open (aw_open),
+      .o_written    (),
+      .o_b_held     (b_held)
+  );
 
   // Bus order checkers: every grant is queued once for the AW channel and
   // once for the W channel, and each queue must be served in grant order
@@ -387,26 +399,9 @@ module lh_axi_mst_formal
     if (init_r) assume (!i_rst_n);
   end
 
-  // Slave side: valid held until ready, responses only for outstanding IDs,
-  // read data only for the read ID
+  // Read data only for the read ID
   always @(*) begin
-    if (i_rst_n && b_hold_r) begin
-      assume (i_axi_bvalid);
-      assume (i_axi_bid == b_hold_id_r);
-      assume (i_axi_bresp == b_hold_resp_r);
-    end
-    if (i_rst_n && i_axi_bvalid) assume (aw_open_r[i_axi_bid] != '0);
-    if (i_rst_n && r_hold_r) begin
-      assume (i_axi_rvalid);
-      assume (i_axi_rid == r_hold_id_r);
-      assume (i_axi_rdata == r_hold_data_r);
-      assume (i_axi_rresp == r_hold_resp_r);
-      assume (i_axi_rlast == r_hold_last_r);
-    end
-    if (i_rst_n && i_axi_rvalid) begin
-      assume (ar_open_r != '0);
-      assume (i_axi_rid == AXI_ID_TILE_RD);
-    end
+    if (i_rst_n && i_axi_rvalid) assume (i_axi_rid == AXI_ID_TILE_RD);
     assume (i_rd_len <= AXI_LEN_W'(LEN_MAX));
   end
 
@@ -571,7 +566,7 @@ module lh_axi_mst_formal
 
   always_comb begin
     aw_open_total = '0;
-    for (int id = 0; id < 4; id++) aw_open_total = aw_open_total + aw_open_r[id];
+    for (int id = 0; id < 4; id++) aw_open_total = aw_open_total + aw_open[id];
   end
 
   always @(posedge i_clk) begin
@@ -593,16 +588,16 @@ module lh_axi_mst_formal
       assert (u_dut.u_progress_props.rd_open_r == COUNT_W'(u_dut.rd_count_r));
       assert (COUNT_W'(u_dut.wr_count_r) == aw_open_total + u_dut.u_progress_props.aw_held_r +
               COUNT_W'(u_dut.b_valid_r));
-      assert (COUNT_W'(u_dut.rd_count_r) == ar_open_r + u_dut.u_progress_props.ar_held_r +
+      assert (COUNT_W'(u_dut.rd_count_r) == ar_open + u_dut.u_progress_props.ar_held_r +
               COUNT_W'(u_dut.r_valid_r && u_dut.r_last_r));
-      assert (aw_open_r[AXI_ID_TILE_RD] == '0);
-      for (int id = 0; id < 4; id++) assert (aw_open_r[id] <= COUNT_W'(WR_OUTSTANDING));
-      assert (ar_open_r <= COUNT_W'(RD_OUTSTANDING));
+      assert (aw_open[AXI_ID_TILE_RD] == '0);
+      for (int id = 0; id < 4; id++) assert (aw_open[id] <= COUNT_W'(WR_OUTSTANDING));
+      assert (ar_open <= COUNT_W'(RD_OUTSTANDING));
       if (u_dut.b_valid_r) assert (u_dut.b_id_r != AXI_ID_TILE_RD);
       if (!u_dut.bready_r) assert (u_dut.wr_count_r == '0 && u_dut.rd_count_r == '0);
       if (!u_dut.bready_r) assert (!u_dut.b_valid_r && !u_dut.r_valid_r);
       assert (u_dut.bready_r == u_dut.rready_r);
-      assert (!b_hold_r && !r_hold_r);
+      assert (!b_held && !r_held);
       assert (u_dut.wr_count_r <= WR_OUTSTANDING);
       assert (u_dut.rd_count_r <= RD_OUTSTANDING);
 

@@ -1,0 +1,24 @@
+[options]
+mode cover
+depth 44
+# Checks start at step 40, the first in which the watched record can leave,
+# because the earlier steps only cost time
+skip 40
+
+[engines]
+smtbmc --syn --nopresat --stbv yices
+
+[script]
+read_slang -DFORMAL -DSYNTHESIS -DCHECK_REACH_WATCH lh_aoa_pkg.sv lh_fifo.sv lh_aoa_fetch.sv lh_aoa_fetch_props_bind.sv lh_axi_slave_formal.sv lh_aoa_fetch_formal.sv --top lh_aoa_fetch_formal
+prep -top lh_aoa_fetch_formal
+async2sync
+chformal -lower
+sim -clock i_clk -resetn i_rst_n -rstlen 1 -n 1 -w lh_aoa_fetch_formal
+
+[files]
+../../rtl/lh_aoa_pkg.sv
+../../rtl/lh_fifo.sv
+../../rtl/lh_aoa_fetch.sv
+lh_aoa_fetch_props_bind.sv
+lh_axi_slave_formal.sv
+lh_aoa_fetch_formal.sv
