@@ -535,6 +535,18 @@ and were stopped, so no full trace from reset was seen.
 Most lemmas are relaxed after an abort, where the unit drops a request that
 has not reached AR and flushes its FIFOs, one entry per cycle.
 
+Two cover runs show that the fetch harness reaches what the proofs watch.
+``aoa_fetch_watch_cover`` runs the proofs' harness with their assumptions
+and covers the watched read issued, its data returned and its record sent,
+which a trace first reaches at step 40. ``aoa_fetch_end_cover`` covers a
+job ending, without an abort, after the watched record has left, at step
+110 with all 16 records sent, and for that it adds a slave and sinks that
+answer at once, no abort and only OKAY responses. Both check one step only
+(``skip`` in the .sby), because checking every step from reset took minutes
+more, so they must be moved if the unit becomes slower. Every harness takes
+its AXI slave from ``dv/formal/lh_axi_slave_formal.sv``, whose parameters keep
+the assumptions of each harness as listed above.
+
 A run of ``make formal`` with three jobs, on a machine shared with other
 builds (load about 20 on 8 cores), gave these times:
 

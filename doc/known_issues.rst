@@ -77,17 +77,14 @@ Open points
 
 * The fetch proofs (``aoa_fetch_pairing``, ``aoa_fetch_progress``) pass by
   k-induction at depth 8 with lemmas on the unit's internal FIFOs, counters
-  and state codes. No cover run in ``make formal`` shows that the harness
-  can reach the watched element record. A cover run of the harness with one
-  entry, run by hand with smtbmc and bitwuzla, reached a job's end record at
-  step 28 in 25 seconds and the issue of the watched read at step 37 after
-  16 minutes, and had reached neither its return nor its record when it was
-  stopped at 30 minutes, so such covers do not fit the proofs' time limit of
-  600 seconds. Boolector and btormc were slower. The planted faults of the
-  pairing proof were
-  caught by lemmas in the induction step, not by the pairing property on a
-  trace from reset. The lemmas copy the unit's state encodings, so a change
-  to the internals of ``lh_aoa_fetch`` needs them updated.
+  and state codes. Their cover runs (``aoa_fetch_watch_cover``,
+  ``aoa_fetch_end_cover``) check one step each, the shortest trace to the
+  watched record and to a job's end, so a slower unit makes them fail until
+  their depth is moved, and the end cover needs a slave that answers at
+  once. The planted faults of the pairing proof were caught by lemmas in the
+  induction step, not by the pairing property on a trace from reset. The
+  lemmas copy the unit's state encodings, so a change to the internals of
+  ``lh_aoa_fetch`` needs them updated.
 * ``dv/mutants_waived.txt`` holds three waivers: M003 and M018 among the
   Lhotse-ISAC rows and M043 among the estimator's rows, at most two for each
   block.
