@@ -63,7 +63,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan
-export CORE_UTILIZATION  = 40
+# The tracker's fetch unit is mostly its measurement RAM (14 macros of 512x8
+# beside 520 um2 of cells), whose macros and halos leave the macro placer no
+# tiling at 40%.
+export CORE_UTILIZATION  = $(if $(filter lh_trk_fetch,$(LH_UNIT)),20,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
