@@ -220,7 +220,10 @@ Each case below gets ``PSLVERR`` and changes nothing:
 A ``CTRL`` write with ``ABORT`` set aborts, and its ``PUSH`` and
 ``TRACK_CLEAR`` bits are ignored with no ``PSLVERR``. A write with both
 ``PUSH`` and ``TRACK_CLEAR`` gets ``PSLVERR`` and changes nothing. A write is
-judged by the state in its setup cycle.
+judged by the state in its setup cycle, and a read returns the state of its
+setup cycle. An accepted write takes effect at the end of its access cycle,
+so the logic sees it from the next cycle on. ``ABORT`` is the exception, as
+Abort, track clear and reset describes.
 
 The configuration registers (marked config) can be written at any time. A job
 takes all of them as they stand in the cycle it starts and keeps that copy to
@@ -665,14 +668,14 @@ Simultaneous requests
      - the job stops before the commit
    * - ``ABORT`` in the cycle a job ends
      - the job ends normally and the queue is emptied
-   * - configuration write in the cycle a job starts
-     - judged by the setup cycle: the starting job takes the value the
-       register held in the setup cycle
-   * - W1C of an ``IRQ_STATUS`` bit in the cycle its event fires
+   * - configuration write whose access cycle is the cycle a job starts
+     - the starting job takes the value the register held before the write
+   * - W1C of an ``IRQ_STATUS`` bit whose access cycle is the cycle its
+       event fires
      - the bit stays set
-   * - counter read in the cycle it increments
+   * - counter read whose setup cycle is the cycle it increments
      - the read returns the value before the increment
-   * - ``COUNT_CLEAR`` in the cycle a counter increments
+   * - ``COUNT_CLEAR`` whose access cycle is the cycle a counter increments
      - the counter reads 0 afterwards
    * - two tracks with equal keys for one measurement
      - cannot happen, because the slot is part of the key
