@@ -99,11 +99,12 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| 1024-entry list with random memory latency (20 to 180 clocks) and backpressure | within 300,000 clocks of the job start | 262,999 clocks | `make run-aoa_list1024` |
+| 1024-entry list with random memory latency (20 to 180 clocks) and backpressure | within 300,000 clocks of the job start | 262,923 clocks | `make run-aoa_list1024` |
 | Results against the transaction-level model | every word equal | equal on every entry and header word of the suite | `make test` |
 | Model against a double-precision NumPy beamscan | within the bounds of `dv/scripts/check_aoa.py` | pass on 582 and 422 cells | `make run-aoa_model`, `make run-aoa_scene` |
 | Mutation rows M042 to M071 | each killed, proved equivalent with eqy or one of at most two waivers | 28 killed, M061 proved equivalent, M043 waived | `make mutants` (in the last `.ci/run`) |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,473.5 ps, ICG enable +2,510.8 ps, 172,114 cells | `make synth SYNTH_TOP=lh_aoa` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,405.5 ps, ICG enable +2,510.8 ps, 153,492 cells after the azimuth fold (171,878 before, with 16 azimuth multipliers instead of 4) | `make synth SYNTH_TOP=lh_aoa` |
+| Four Lhotse-ISAC blocks of a 4 x 4 array, three targets at M = 128, 20 dB SNR, the estimator on block 0's list | each direction within 0.01 of the scene along each axis (estimator specification) and within the NumPy beamscan bounds | errors up to 0.0046, design within 1e-5 of NumPy, every result word equal to the model | `make chain-aoa` |
 
 The estimator's mutation rows were drawn with one test per unit file, the
 one of its testbench that covers most of the unit (`aoa_ctrl_queue`,
@@ -113,8 +114,11 @@ than the run. Three rows that these tests missed moved to the
 unit test that catches them, and a fourth is caught by a new check that
 `o_irq` is low after reset. The generated ROMs are not drawn.
 
-The layout of most of the estimator's units and the chain test of four
-Lhotse-ISAC blocks feeding it have not been run yet (see the known issues).
+The chain test runs four Lhotse-ISAC blocks on one memory, sharing the
+marker and the time base, on one 16-channel radio scene in which each target
+has its own direction. It runs outside CI (41 CPU-seconds, after a build of
+about 21 CPU-minutes). The layout of most of the estimator's units has not
+been run yet (see the known issues).
 
 ## Kalman tracker
 
