@@ -270,8 +270,13 @@ same clock always go to different buffers.
 In synthesis each lane RAM is one ``fakeregfile_128x64``, the largest of the
 platform's 1R1W register file macros, so the export has four of them. Two
 consecutive cells of a lane share a 64-bit macro word, with address bit 0
-choosing the half, and the write mask writes only that half. We pack along
-the address rather than putting the two buffers side by side in a word,
+choosing the half, and the write mask writes only that half. That bit drives
+all 64 mask pins of its macro, half of them through an inverter, so every lane
+takes it from a register of its own. The four copies travel with the cell
+through ``lh_mapx_cell`` as tag bits, and each is set only for a cell of that
+lane, because synthesis would otherwise merge them into one register driving
+256 pins, which is about 2.5 ns too slow before placement. We pack along the
+address rather than putting the two buffers side by side in a word,
 because then a write and a read at the same row position would meet in one
 macro word, and the Liberty model does not say what such a read returns. As
 packed, a write and a read in one clock are a buffer apart and so always in

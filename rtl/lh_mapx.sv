@@ -67,7 +67,6 @@ module lh_mapx
   localparam int LANE_DEPTH = M_MAX / CELLS_PER_BEAT;
   localparam int LANE_AW = $clog2(LANE_DEPTH);
   localparam int CHAN_ROW_W = CH_W + RANGE_W;
-  localparam int CHAN_TAG_W = 1 + SYM_W + CHAN_ROW_W + 2;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -88,6 +87,7 @@ module lh_mapx
     logic [CHAN_ROW_W-1:0] row;
     logic row_last;
     logic frame_last;
+    logic [CELLS_PER_BEAT-1:0] lane_half;
   } chan_slot_t;
 
   // Frame record and frame state
@@ -156,6 +156,8 @@ module lh_mapx
   logic chan_take;
   logic chan_in_row_end;
   logic chan_release;
+  logic [SYM_W-1:0] chan_doppler;
+  logic [CELLS_PER_BEAT-1:0] chan_lane_half;
   chan_slot_t chan_slot_in;
   chan_slot_t chan_slot;
   logic chan_cell_valid;
@@ -404,14 +406,26 @@ module lh_mapx
     end
   end
 
+  assign chan_doppler = natural_doppler(flen_r, i_chan_tag.doppler);
   assign chan_slot_in.buffer = chan_fill_r;
-  assign chan_slot_in.doppler = natural_doppler(flen_r, i_chan_tag.doppler);
+  assign chan_slot_in.doppler = chan_doppler;
   assign chan_slot_in.row = {i_chan_tag.ch, i_chan_tag.bin};
   assign chan_slot_in.row_last = chan_in_row_end;
   assign chan_slot_in.frame_last = i_chan_tag.frame_last;
+  assign chan_slot_in.lane_half = chan_lane_half;
+
+  // Every lane gets its own register for address bit 0, the bit that picks
+  // the half of the macro word through the write mask. One shared register
+  // would drive the mask pins of all four macros. Each copy is cleared for
+  // the other lanes so that synthesis cannot merge the four.
+  always_comb begin
+    for (int lane = 0; lane < CELLS_PER_BEAT; lane++) begin
+      chan_lane_half[lane] = chan_doppler[2] && chan_doppler[1:0] == 2'(lane);
+    end
+  end
 
   lh_mapx_cell #(
-      .TAG_W(CHAN_TAG_W)
+      .TAG_W($bits(chan_slot_t))
   ) u_cell (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -465,7 +479,7 @@ module lh_mapx
     ) u_lane (
         .i_clk  (i_clk),
         .i_we   (write_en),
-        .i_waddr({chan_slot.buffer, chan_slot.doppler[SYM_W-1:2]}),
+        .i_waddr({chan_slot.buffer, chan_slot.doppler[SYM_W-1:3], chan_slot.lane_half[lane]}),
         .i_wdata(chan_cell),
         .i_re   (chan_read_en),
         .i_raddr({job_bank_r, fetch_beat_r[LANE_AW-1:0]}),
@@ -675,6 +689,10 @@ module lh_mapx
   a_chan_buffers_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     chan_read_en && chan_cell_valid |-> chan_slot.buffer != job_bank_r);
+  a_chan_lane_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    chan_cell_valid |-> chan_slot.lane_half
+        == (CELLS_PER_BEAT'(chan_slot.doppler[2]) << chan_slot.doppler[1:0]));
   a_chan_read_in_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     chan_read_en |-> int'(fetch_beat_r) < LANE_DEPTH);

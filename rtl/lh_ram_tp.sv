@@ -6,7 +6,9 @@
 // macros with the least total area, and narrow words are packed several to a
 // macro word through the write mask. A read and a write in one clock must not
 // fall in the same macro word (the same address for a small array), because
-// we do not rely on the macro's read-during-write behaviour.
+// we do not rely on the macro's read-during-write behaviour. The slot bits at
+// the bottom of i_waddr drive the mask pins of every macro directly, so each
+// instance should get them from a register of its own.
 module lh_ram_tp #(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32,
