@@ -628,8 +628,31 @@ total           815,735    101,868     395     184,871
 
 Cells include the macros and the three clock gates, and area includes the
 macro area (75,549 um² in all). The map export has grown from 944 flops to
-34,664 with the channel map, whose eight reorder buffers of 4,096 bits are
-flop arrays, and it is now the second largest unit.
+34,664 with the channel map, whose eight reorder buffers of 4,096 bits were
+flop arrays, and it was the second largest unit.
+
+The reorder buffers have since moved onto four register-file macros
+(``fakeregfile_128x64``, microarchitecture.rst, Map export).
+``make synth SYNTH_TOP=lh_mapx`` on the unit alone, on the same day:
+
+===================================  ==============  ==============
+Quantity                             Flop buffers    Macro buffers
+===================================  ==============  ==============
+cells                                159,019         10,562
+flip-flops                           34,664          1,653
+RAM macros                           4 (128x64)      8 (4 128x64, 4 regfile 128x64)
+worst setup slack (WC)               +1,867.1 ps     +1,733.3 ps
+===================================  ==============  ==============
+
+The first macro version missed setup by 2,553 ps, because one register drove
+the write mask of all four macros (128 pins) through one inverter, and
+nothing buffers a net before placement. Each lane now has its own copy of
+that address bit, so the worst path is one such copy and its inverter
+driving 32 mask pins. That inverter's output slew (about 2.1 ns) is far
+beyond the range of the macro's Liberty tables, so the figure rests on
+extrapolation until layout buffers the net. The run with flop buffers timed
+every path but stopped at the timing script's check for a clock gate, which
+a unit without one now passes.
 
 No setup slack of this netlist is negative at the slow corner. The worst is
 +1,168.9 ps, from ``lane_valid_r`` of the divider to the address of its
