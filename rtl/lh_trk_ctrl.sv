@@ -145,8 +145,7 @@ module lh_trk_ctrl
     logic [2:0] index;
   } decode_t;
 
-  // STOP defers the finish pulse by a cycle, so that it never meets the abort
-  // pulse at the writer.
+  // An aborted job passes through STOP on its way to FINISH
   typedef enum logic [2:0] {
     PH_IDLE,
     PH_FETCH,
@@ -231,7 +230,6 @@ module lh_trk_ctrl
   logic update_start_r;
   logic finish_r;
   logic clear_r;
-  logic abort_r;
   logic aborted_r;
   logic cg_en_r;
   logic running;
@@ -461,7 +459,9 @@ module lh_trk_ctrl
   // meets must never run.
   assign start = phase_r == PH_IDLE && !queue_empty && !abort_setup;
 
-  // Abort. One pulse per job, not in the cycle the job ends.
+  // Abort. The pulse leaves in the setup cycle itself, so that the units
+  // issue nothing from the next edge on. It comes once per job, and not in
+  // the cycle the job ends.
   logic abort_fire;
   logic stopping;
 
@@ -556,7 +556,6 @@ module lh_trk_ctrl
       update_start_r <= 1'b0;
       finish_r <= 1'b0;
       clear_r <= 1'b0;
-      abort_r <= 1'b0;
       aborted_r <= 1'b0;
     end else begin
       phase_r <= phase_nxt;
@@ -566,7 +565,6 @@ module lh_trk_ctrl
       update_start_r <= update_start_nxt;
       finish_r <= finish_nxt;
       clear_r <= clear_nxt;
-      abort_r <= abort_fire;
       if (start) aborted_r <= 1'b0;
       else if (abort_fire) aborted_r <= 1'b1;
     end
@@ -696,7 +694,7 @@ module lh_trk_ctrl
   assign o_job_start = job_start_r;
   assign o_job = job_r;
   assign o_cfg = cfg_copy_r;
-  assign o_abort = abort_r;
+  assign o_abort = abort_fire;
   assign o_predict_start = predict_start_r;
   assign o_assoc_start = assoc_start_r;
   assign o_update_start = update_start_r;
@@ -736,7 +734,7 @@ module lh_trk_ctrl
 
   a_no_start_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_predict_start || o_assoc_start || o_update_start) |-> !o_abort && !aborted_r);
+      (o_predict_start || o_assoc_start || o_update_start) |-> !aborted_r);
 
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queued <= QUEUE_COUNT_W'(QUEUE_DEPTH));
@@ -745,10 +743,14 @@ module lh_trk_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_full);
 
   a_abort_while_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> running && aborted_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_abort |-> running && !aborted_r && !i_job_done);
 
-  a_abort_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> !o_job_start && !o_finish);
+  a_abort_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |=> aborted_r);
+
+  a_abort_in_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> setup && !error_setup);
 
   a_job_and_clear_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start && track_clear));

@@ -115,6 +115,7 @@ module lh_trk_ctrl_props
   // simulation watches the next push after each watched one has started or
   // been passed by an ABORT.
   logic [INDEX_W-1:0] watch;
+  logic [INDEX_W-1:0] watch_nxt;
   logic watch_in_r;
   logic [TAG_W-1:0] watch_tag_r;
   logic watch_start;
@@ -123,26 +124,32 @@ module lh_trk_ctrl_props
 
 `ifdef FORMAL
   assign watch = i_watch;
+  assign watch_nxt = i_watch;
 `else
   logic [INDEX_W-1:0] watch_r;
 
   assign watch = watch_r;
+  assign watch_nxt = (watch_start || abort_setup) ? push_count_r : watch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) watch_r <= '0;
-    else if (watch_start || abort_setup) watch_r <= push_count_r;
+    else watch_r <= watch_nxt;
   end
 
   logic unused_watch;
   assign unused_watch = ^i_watch;
 `endif
 
+  // The number the watch moves to is the next one pushed, so a push in the
+  // cycle the watch moves is already the watched one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       watch_in_r <= 1'b0;
-    end else if (push && push_count_r == watch) begin
+    end else if (push && push_count_r == watch_nxt) begin
       watch_in_r  <= 1'b1;
       watch_tag_r <= written_r;
+    end else if (watch_nxt != watch) begin
+      watch_in_r <= 1'b0;
     end
   end
 

@@ -80,11 +80,12 @@ module tb_trk;
   logic [3:0] pstrb;
   logic [2:0] pprot;
   logic irq;
+  logic test_en = 1'b0;
 
   lh_trk u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
-      .i_test_en    (1'b0),
+      .i_test_en    (test_en),
       .o_axi_awvalid(awvalid),
       .i_axi_awready(awready),
       .o_axi_awid   (awid),
@@ -205,6 +206,51 @@ module tb_trk;
   longint first_ar_cycle = 0;
 
   always @(posedge clk) if (arvalid && arready && first_ar_cycle == 0) first_ar_cycle = cycle;
+
+  // Handshakes and interrupt edges by cycle, for the sweeps of simultaneous
+  // requests, kept while watch_on is set. With one ID per direction, the k-th
+  // B, RLAST and first W beat belong to the k-th AW or AR.
+  typedef struct {
+    longint cycle;
+    longint unsigned addr;
+  } handshake_t;
+  handshake_t aw_seen[$];
+  handshake_t ar_seen[$];
+  longint b_seen[$];
+  longint rlast_seen[$];
+  longint irq_rises[$];
+  longint apb_setups[$];
+  longint w_first_seen[$];
+  logic irq_before = 1'b0;
+  logic w_open = 1'b0;
+  bit watch_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_on) begin
+      if (awvalid && awready) aw_seen.push_back('{cycle, 64'(awaddr)});
+      if (arvalid && arready) ar_seen.push_back('{cycle, 64'(araddr)});
+      if (bvalid && bready) b_seen.push_back(cycle);
+      if (rvalid && rready && rlast) rlast_seen.push_back(cycle);
+      if (irq && !irq_before) irq_rises.push_back(cycle);
+      if (psel && !penable) apb_setups.push_back(cycle);
+      if (wvalid && wready) begin
+        if (!w_open) w_first_seen.push_back(cycle);
+        w_open = !wlast;
+      end
+    end
+    irq_before = rst_n && irq;
+    if (!rst_n) w_open = 1'b0;
+  end
+
+  function automatic void watch_clear();  /*verilator no_inline_task*/
+    aw_seen.delete();
+    ar_seen.delete();
+    b_seen.delete();
+    rlast_seen.delete();
+    irq_rises.delete();
+    apb_setups.delete();
+    w_first_seen.delete();
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) w_beats.delete();

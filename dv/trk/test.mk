@@ -6,11 +6,14 @@ include dv/trk/model.mk
 tb_trk_OPT_FAST := -O1
 tb_trk_FLAGS := -Wno-IMPURE
 tb_trk_SRC := -f rtl/lh_trk.f rtl/lh_pkg.sv dv/models/lh_trk_dv_pkg.sv dv/models/lh_axi_mem.sv \
-  dv/models/lh_apb_host.sv -Idv/trk dv/trk/tb_trk.sv dv/cover/lh_trk_cover.sv
+  dv/models/lh_apb_host.sv -Idv/trk dv/trk/tb_trk.sv dv/cover/lh_trk_cover.sv \
+  dv/formal/lh_trk_fetch_props_bind.sv dv/formal/lh_trk_wr_props_bind.sv \
+  dv/formal/lh_trk_ctrl_props_bind.sv dv/formal/lh_trk_assoc_props_bind.sv \
+  dv/formal/lh_trk_update_props_bind.sv
 
 TRK_TESTS := trk_scene trk_full_table trk_list1024 trk_errors trk_input_flags trk_stale trk_order trk_abort \
   trk_clear trk_reset trk_regs trk_tr1_slow trk_tr2_span trk_tr3_id_wrap trk_tr4_clutter trk_tr5_gap \
-  trk_sat_limits
+  trk_sat_limits trk_simul_irq trk_simul_start trk_simul_abort trk_test_en
 TESTS += $(TRK_TESTS)
 $(foreach t,$(TRK_TESTS),$(eval $(t)_TOP := tb_trk)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
 

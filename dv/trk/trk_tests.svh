@@ -1633,6 +1633,8 @@ task automatic test_sat_limits();  /*verilator no_inline_task*/
   sat_job("after the saturation", model, 1_000_000, 1, out);
 endtask
 
+`include "trk_simul_tests.svh"
+
 task automatic run_test(string name);  /*verilator no_inline_task*/
   case (name)
     "trk_scene": test_scene();
@@ -1652,6 +1654,10 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_tr4_clutter": test_tr4();
     "trk_tr5_gap": test_tr5();
     "trk_sat_limits": test_sat_limits();
+    "trk_simul_irq": test_simul_irq();
+    "trk_simul_start": test_simul_start();
+    "trk_simul_abort": test_simul_abort();
+    "trk_test_en": test_test_en();
     default: fail({"unknown test ", name});
   endcase
 endtask
