@@ -187,8 +187,15 @@ runs outside CI (about 4 CPU-minutes):
 | --- | --- | --- | --- |
 | Lhotse-ISAC lists into the tracker, three targets, six frames at `M` = 128 | every target has one confirmed track within 0.6 bin and 2.5 units, no other confirmed track, every track list word equal to the model | every target confirmed on the third list, errors up to 0.215 bin and 1.44 units, no other confirmed track, 408 of 408 words equal | `make chain-trk` |
 
-The tracker's synthesis, layout and gate-level runs are not done yet, and of
-its proofs only the job queue is (see the known issues).
+Closure figures of the tracker:
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,192.7 ps, ICG enable +2,511.1 ps, 166,908 cells, 51 RAM macros | `make synth SYNTH_TOP=lh_trk` |
+| Proofs: job queue, one measurement per track and one track per measurement, table written only in the commit, distinct live IDs, fetch and writer progress bounds | every proof passes and its cover run reaches its target | 6 of 6 unbounded, 6 of 6 covers reached | `make formal` |
+| Layout of the units within 40,000 cells | every net routed, no DRC violation, no negative setup or hold slack at either corner | `lh_trk_ctrl` and `lh_trk_wr` pass (doc/layout.rst) | `make pnr LH_UNIT=<unit>` |
+
+The tracker is above 40,000 cells, so it is laid out unit by unit.
 
 ## Running
 
