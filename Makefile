@@ -343,10 +343,10 @@ pnr:
 	if [ -n "$$failed" ]; then echo "pnr: failed on$$failed"; exit 1; fi
 
 # Gate-level simulation of the synthesized netlist, outside CI. GATE_TOP picks
-# lh_isac or lh_aoa, and NETLIST defaults to the output of make synth for it.
-# gate-reset starts every flop at X in Icarus and checks the control outputs
-# through reset and after it, and gate-test runs GATE_TEST on the netlist in
-# Verilator. Both print their run time and peak memory.
+# lh_isac, lh_aoa or lh_trk, and NETLIST defaults to the output of make synth
+# for it. gate-reset starts every flop at X in Icarus and checks the control
+# outputs through reset and after it, and gate-test runs GATE_TEST on the
+# netlist in Verilator. Both print their run time and peak memory.
 include dv/gate/gate.mk
 GATE_POST = $(subst $(BUILD)/results,$(GATE_DIR)/results,$($(GATE_TEST)_POST))
 
@@ -355,10 +355,13 @@ GATE_POST = $(subst $(BUILD)/results,$(GATE_DIR)/results,$($(GATE_TEST)_POST))
 gate: gate-reset gate-test
 
 gate-check:
-	@[ -n "$(GATE_TB)" ] || { echo "gate: GATE_TOP must be lh_isac or lh_aoa"; exit 1; }
+	@[ -n "$(GATE_TB)" ] || { echo "gate: GATE_TOP must be lh_isac, lh_aoa or lh_trk"; exit 1; }
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -d "$(GATE_CELL_DIR)" ]; then \
 	  echo "gate: FLOW_HOME must point to the flow folder with the asap7 cell models"; exit 1; fi
 	@[ -f "$(NETLIST)" ] || { echo "gate: no netlist at $(NETLIST), run make synth or set NETLIST"; exit 1; }
+	@missing=$$(sed -n 's/^ *\(fake\(ram\|regfile\)[0-9a-z_]*\) .*/\1/p' $(NETLIST) | sort -u | \
+	  while read -r macro; do [ -f dv/models/$$macro.sv ] || echo $$macro; done); \
+	  [ -z "$$missing" ] || { echo "gate: no model in dv/models for" $$missing; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@echo "$(abspath $(NETLIST))" | cmp -s - $(GATE_DIR)/netlist.path || echo "$(abspath $(NETLIST))" > $(GATE_DIR)/netlist.path
 
@@ -407,7 +410,7 @@ $(GATE_FLAT): $(GATE_DIR)/netlist.path $(NETLIST) dv/gate/asap7_seq_models.sv
 	@$(TIME) -v -o $(GATE_DIR)/flatten.time $(YOSYS) -q -l $(GATE_DIR)/flatten.log -p "\
 	  read_slang --single-unit --ignore-timing --udp-handling blackboxes \
 	    $$(sed -n 's/^module \([A-Za-z0-9_]*\).*/--top \1/p' $(GATE_MODELS) | tr '\n' ' ') $(GATE_MODELS); \
-	  blackbox ICGx1_ASAP7_75t_R fakeram*; \
+	  blackbox ICGx1_ASAP7_75t_R fakeram* fakeregfile*; \
 	  read_slang --top $(GATE_TOP) $(NETLIST); \
 	  hierarchy -check -top $(GATE_TOP); flatten; delete t:\$$scopeinfo; opt_clean -purge; stat; \
 	  rename $(GATE_TOP) $(GATE_TOP)_netlist; write_verilog -noattr $@" > /dev/null 2>&1 || { tail -20 $(GATE_DIR)/flatten.log; echo "gate-test: flattening failed"; exit 1; }

@@ -12,6 +12,9 @@ module tb_aoa_gate_reset;
   localparam integer OUTPUT_CHECKS = RESET_CHECKED + IDLE_CHECKED;
   localparam integer CONTROL_BITS = 9;
 
+  // Every access completes with no wait state
+  localparam integer APB_WAIT_LIMIT = 0;
+
   reg clk;
   reg rst_n;
 
@@ -110,11 +113,6 @@ module tb_aoa_gate_reset;
   localparam [CONTROL_BITS-1:0] IDLE_VALUE = 9'b0_0_0_0_0_0_0_0_0;
   localparam [CONTROL_BITS-1:0] IDLE_MASK = 9'b1_1_0_0_1_0_0_0_1;
 
-  integer reset_cycles;
-  integer errors;
-  integer output_checks;
-  integer read_checks;
-  integer cycle;
   reg reads_done;
 
   task show_control;
@@ -126,51 +124,7 @@ module tb_aoa_gate_reset;
     end
   endtask
 
-  task check_control(input [8*8-1:0] phase, input [CONTROL_BITS-1:0] value,
-                     input [CONTROL_BITS-1:0] mask);
-    integer bit_index;
-    reg bad;
-    begin
-      bad = 1'b0;
-      for (bit_index = 0; bit_index < CONTROL_BITS; bit_index = bit_index + 1) begin
-        if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1) bad = 1'b1;
-        else if (mask[bit_index] && control[bit_index] !== value[bit_index]) bad = 1'b1;
-      end
-      if (bad) begin
-        errors = errors + 1;
-        $display("ERROR: cycle %0d (%0s): control outputs %b, expected %b under mask %b", cycle,
-                 phase, control, value, mask);
-        show_control;
-      end
-      output_checks = output_checks + 1;
-    end
-  endtask
-
-  // Setup phase, then one access phase, in which PREADY must be high
-  task apb_read(input [11:0] address, input [31:0] expected);
-    begin
-      apb_paddr = address;
-      apb_psel = 1'b1;
-      apb_penable = 1'b0;
-      @(negedge clk);
-      apb_penable = 1'b1;
-      @(posedge clk);
-      if (apb_pready !== 1'b1) begin
-        errors = errors + 1;
-        $display("ERROR: read of 0x%03h: PREADY %b in the access phase", address, apb_pready);
-      end else if (apb_prdata !== expected || apb_pslverr !== 1'b0) begin
-        errors = errors + 1;
-        $display("ERROR: read of 0x%03h: PRDATA %h PSLVERR %b, expected %h and 0", address,
-                 apb_prdata, apb_pslverr, expected);
-      end else begin
-        $display("read 0x%03h = %h", address, apb_prdata);
-      end
-      read_checks = read_checks + 1;
-      @(negedge clk);
-      apb_psel = 1'b0;
-      apb_penable = 1'b0;
-    end
-  endtask
+  `include "gate_reset_checks.svh"
 
   initial begin
     clk = 1'b0;
@@ -178,27 +132,11 @@ module tb_aoa_gate_reset;
   end
 
   initial begin
-    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 16;
-    errors = 0;
-    if (reset_cycles < RESET_CHECKED) begin
-      errors = errors + 1;
-      $display("ERROR: reset must last at least %0d cycles", RESET_CHECKED);
-    end
-    output_checks = 0;
-    read_checks = 0;
     reads_done = 1'b0;
-    rst_n = 1'b0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_paddr = 12'b0;
-
-    // Reset, checked in its last cycles
-    for (cycle = 0; cycle < reset_cycles; cycle = cycle + 1) begin
-      @(negedge clk);
-      if (cycle >= reset_cycles - RESET_CHECKED) check_control("reset", RESET_VALUE, RESET_MASK);
-    end
-    $display("reset held for %0d cycles", reset_cycles);
-    rst_n = 1'b1;
+    hold_reset(RESET_VALUE, RESET_MASK);
 
     // The first read is offered in the first cycle out of reset
     apb_read(12'h000, 32'h4C41_0100);  // ID
@@ -226,12 +164,7 @@ module tb_aoa_gate_reset;
       cycle = cycle + 1;
     end
     wait (reads_done);
-    $display("%0d output checks of %0d control bits, %0d register reads, %0d errors",
-             output_checks, CONTROL_BITS, read_checks, errors);
-    if (errors == 0 && output_checks == OUTPUT_CHECKS && read_checks == NUM_READS)
-      $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    finish_checks(OUTPUT_CHECKS, NUM_READS);
   end
 
 endmodule

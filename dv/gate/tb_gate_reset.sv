@@ -5,7 +5,7 @@ module tb_gate_reset;
 
   parameter integer RESET_CHECKED = 4;
   parameter integer IDLE_CHECKED = 32;
-  parameter integer APB_TIMEOUT = 16;
+  parameter integer APB_WAIT_LIMIT = 16;
 
   localparam real PERIOD = 3.255;
   localparam integer NUM_READS = 10;
@@ -126,12 +126,6 @@ module tb_gate_reset;
   localparam [CONTROL_BITS-1:0] IDLE_VALUE = 14'b1111_1_0_0_0_0_0_0_0_0_0;
   localparam [CONTROL_BITS-1:0] IDLE_MASK = 14'b1111_1_1_1_0_0_1_0_0_0_1;
 
-  integer reset_cycles;
-  integer errors;
-  integer output_checks;
-  integer read_checks;
-  integer cycle;
-
   task show_control;
     begin
       $display("  o_rx_tready=%b o_ref_tready=%b o_axi_awvalid=%b o_axi_wvalid=%b o_axi_wlast=%b",
@@ -142,56 +136,7 @@ module tb_gate_reset;
     end
   endtask
 
-  task check_control(input [8*8-1:0] phase, input [CONTROL_BITS-1:0] value,
-                     input [CONTROL_BITS-1:0] mask);
-    integer bit_index;
-    reg bad;
-    begin
-      bad = 1'b0;
-      for (bit_index = 0; bit_index < CONTROL_BITS; bit_index = bit_index + 1) begin
-        if (control[bit_index] !== 1'b0 && control[bit_index] !== 1'b1) bad = 1'b1;
-        else if (mask[bit_index] && control[bit_index] !== value[bit_index]) bad = 1'b1;
-      end
-      if (bad) begin
-        errors = errors + 1;
-        $display("ERROR: cycle %0d (%0s): control outputs %b, expected %b under mask %b", cycle,
-                 phase, control, value, mask);
-        show_control;
-      end
-      output_checks = output_checks + 1;
-    end
-  endtask
-
-  task apb_read(input [11:0] address, input [31:0] expected);
-    integer wait_cycles;
-    begin
-      apb_paddr = address;
-      apb_psel = 1'b1;
-      apb_penable = 1'b0;
-      @(negedge clk);
-      apb_penable = 1'b1;
-      wait_cycles = 0;
-      @(posedge clk);
-      while (apb_pready !== 1'b1 && wait_cycles < APB_TIMEOUT) begin
-        wait_cycles = wait_cycles + 1;
-        @(posedge clk);
-      end
-      if (apb_pready !== 1'b1) begin
-        errors = errors + 1;
-        $display("ERROR: read of 0x%03h: no PREADY within %0d cycles", address, APB_TIMEOUT);
-      end else if (apb_prdata !== expected || apb_pslverr !== 1'b0) begin
-        errors = errors + 1;
-        $display("ERROR: read of 0x%03h: PRDATA %h PSLVERR %b, expected %h and 0", address,
-                 apb_prdata, apb_pslverr, expected);
-      end else begin
-        $display("read 0x%03h = %h", address, apb_prdata);
-      end
-      read_checks = read_checks + 1;
-      @(negedge clk);
-      apb_psel = 1'b0;
-      apb_penable = 1'b0;
-    end
-  endtask
+  `include "gate_reset_checks.svh"
 
   initial begin
     clk = 1'b0;
@@ -199,26 +144,10 @@ module tb_gate_reset;
   end
 
   initial begin
-    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 16;
-    errors = 0;
-    if (reset_cycles < RESET_CHECKED) begin
-      errors = errors + 1;
-      $display("ERROR: reset must last at least %0d cycles", RESET_CHECKED);
-    end
-    output_checks = 0;
-    read_checks = 0;
-    rst_n = 1'b0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_paddr = 12'b0;
-
-    // Reset, checked in its last cycles
-    for (cycle = 0; cycle < reset_cycles; cycle = cycle + 1) begin
-      @(negedge clk);
-      if (cycle >= reset_cycles - RESET_CHECKED) check_control("reset", RESET_VALUE, RESET_MASK);
-    end
-    $display("reset held for %0d cycles", reset_cycles);
-    rst_n = 1'b1;
+    hold_reset(RESET_VALUE, RESET_MASK);
 
     // Idle after release, from the first cycle out of reset
     for (cycle = reset_cycles; cycle < reset_cycles + IDLE_CHECKED; cycle = cycle + 1) begin
@@ -239,12 +168,7 @@ module tb_gate_reset;
     apb_read(12'h100, 32'h0000_0088);  // CP_TABLE0: 136
     apb_read(12'h104, 32'h0000_0048);  // CP_TABLE1: 72
 
-    $display("%0d output checks of %0d control bits, %0d register reads, %0d errors",
-             output_checks, CONTROL_BITS, read_checks, errors);
-    if (errors == 0 && output_checks == OUTPUT_CHECKS && read_checks == NUM_READS)
-      $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    finish_checks(OUTPUT_CHECKS, NUM_READS);
   end
 
 endmodule
