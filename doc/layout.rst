@@ -358,3 +358,54 @@ register ``tag_r``. Clock tree synthesis and global route found no hold
 violation with the 10 ps margin. The detailed router took 78 of the 163
 minutes and cleared 3,405 violations in four iterations.
 
+Tracker
+-------
+
+The tracker ``lh_trk`` has 166,908 cells after synthesis, so it is laid out
+unit by unit from the same ``syn/config.mk`` and SDC, which read
+``rtl/lh_trk.f`` for every tracker top. Cells after synthesis, from
+``make pnr PNR_STOP=synth``:
+
+=====================  ==========  ===========================================
+Unit                   Cells       Layout
+=====================  ==========  ===========================================
+``lh_trk_fetch``       3,745       floorplan at 20% utilization (below)
+``lh_trk_ctrl``        6,295       laid out, passed
+``lh_trk_wr``          13,618      laid out, passed
+``lh_trk_predict``     22,603      within the limit
+``lh_trk_assoc``       74,727      over the limit, two ``lh_trk_gate`` of 26,043
+``lh_trk_update``      47,723      over the limit, with ``lh_trk_birth``
+                                   (28,975) and ``lh_trk_kalman`` (11,632)
+=====================  ==========  ===========================================
+
+The fetch unit is mostly its measurement RAM, 14 macros of 512x8 (2,458 um²)
+beside 520 um² of cells. At 40% utilization the macros and their halos took
+71% of the core and the macro placer found no tiling (MPL-0003), so the
+fetch unit alone is floorplanned at 20%.
+
+=================================  ==============  ==============
+Quantity                           ``lh_trk_ctrl``  ``lh_trk_wr``
+=================================  ==============  ==============
+cells after synthesis              6,295           13,618
+standard cells after layout        7,159           14,466
+RAM macros                         0               0
+standard-cell area                 1,011.3 um²     2,013.2 um²
+utilization                        43.6%           42.3%
+worst setup slack (WC)             +1,468.38 ps    +1,571.27 ps
+total negative setup slack         0               0
+worst hold slack (BC)              +27.37 ps       +31.21 ps
+router DRC violations              0               0
+unrouted nets                      none            none
+run time                           12.0 min        19.1 min
+peak memory                        3.45 GB         5.41 GB
+check                              passed          passed
+=================================  ==============  ==============
+
+In the control unit the worst setup path runs from ``i_apb_paddr`` into the
+job registers ``o_job`` and the worst hold path from ``i_fetch_result`` to
+``o_predict_start``. In the writer the worst setup path is a data register to
+``o_axi_wdata`` and the worst hold path runs from ``i_axi_bresp`` to
+``o_axi_error``. The control unit was laid out from the RTL before ``ABORT``
+moved to its setup cycle, which adds a path from the APB inputs to
+``o_abort``.
+
