@@ -306,7 +306,8 @@ module lh_trk_wr
   logic [1:0] entry_phase_r;
   logic w_last;
 
-  assign w_last = beat_r == burst_head.len;
+  // The FIFO head is not reset, so WLAST is held low while no burst is open
+  assign w_last = !burst_empty && beat_r == burst_head.len;
   assign burst_pop = w_fire && w_last;
   assign entry_pop = w_fire && burst_head.kind == KIND_ENTRY &&
       entry_phase_r == 2'(TRACK_ENTRY_BEATS - 1);
