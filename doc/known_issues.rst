@@ -192,14 +192,24 @@ Kalman tracker
   reset ``QV``) and the settled ``p_vv`` drifts from the double-precision
   value. The fix is a wider covariance format and a per-track exponent for
   ``S^-1``, in the model and in predict, association and update.
-* The synthesis of the tracker (``make synth``), its layout and the
-  gate-level runs of its netlist have not been run. Of its proofs only the
-  job queue of the control unit is in ``make formal`` (``trk_ctrl_queue``,
-  unbounded by pdr, with a cover run), and its properties are not yet bound
-  into the tracker's testbench. The proofs that association assigns no
-  measurement twice, that the table changes only in the commit, that live
-  IDs differ, and the progress bounds of fetch and the writer are not
-  written or not yet decided.
+* The tracker is laid out unit by unit. ``lh_trk_ctrl`` and ``lh_trk_wr``
+  pass every check (layout.rst), the control unit on its RTL before
+  ``ABORT`` moved to the setup cycle. ``lh_trk_assoc`` (74,727 cells) and
+  ``lh_trk_update`` (47,723) are over the limit, and their modules
+  ``lh_trk_gate``, ``lh_trk_birth`` and ``lh_trk_kalman`` have not been laid
+  out, nor has the rest of those two units.
+* The tracker's proofs run at small sizes. Association is proved for two
+  tracks and two measurements, where a job has one pass per round and no
+  third round, and its induction must be longer than a job, so it does not
+  scale. The ID proof takes the track table RAM as ordinary memory, and the
+  birth ranking and the Kalman filter are outside every proof. The lemmas of
+  the update, ID, fetch and writer proofs copy state codes of the units. No
+  cover reaches the write-back of a stored track in a later commit, and the
+  progress bounds follow the units' own issue policy, so they show that a
+  due step is taken in time, not that it falls due as early as it could.
+* ``ABORT`` now reaches the units in its setup cycle, from the APB inputs
+  through control's decode into the issue logic of fetch and the writer. The
+  tracker's synthesis and the control unit's layout ran before this change.
 * The chain test (``make chain-trk``) holds every target at a fixed delay, so
   its ranges never move and the sign of ``TAU_SCALE`` that it programs
   (negative, since a positive Doppler bin of the radio model is a closing
@@ -209,11 +219,12 @@ Kalman tracker
   three-round worst case of 64 tracks on one spot is measured on the
   association unit alone (97,354 clocks in ``trk_assoc_full``), not in a
   whole job at the top level.
-* These rows of the Simultaneous requests table have no test: ``PUSH`` in the
-  cycle a job ends, a W1C in the cycle its event fires, a counter read as it
-  increments, a configuration write in a job's start cycle and ``ABORT`` in
-  the cycle the commit would start. ``i_test_en`` is held low in every test.
-* Control acts on ``ABORT`` one cycle after the APB access, so an abort
-  whose access falls in the cycle before the writer issues the final header
-  reaches the writer after the issue and only empties the queue (found by
-  reading the control unit).
+* The sweeps of the simultaneous requests (``trk_simul_*``) use one memory
+  timing and one small table, and they find each boundary at the ports.
+  ``i_test_en`` is checked only by results (``trk_test_en``), because the
+  clock gate cannot be seen at the ports. The W1C of a bit already set, the
+  W1C of ``ERROR`` and ``CLEAR_DONE``, reads of other counters than
+  ``JOBS_DONE`` and ``COUNT_CLEAR`` against ``AXI_ERRORS`` are not swept.
+* An ``ABORT`` in the cycle a job starts or ends may now meet the start or
+  finish pulse at the units, and the assertion that kept them apart is gone.
+  The sweeps pass through both cycles.
