@@ -163,6 +163,7 @@ and software uses `sw/lh_trk_regs.h`.
 | Hit history, M-of-N confirmation, deletion on misses, covariance limit, determinant and unreachable confirmation; strongest-first births and 32-bit IDs | `trk_full_table`, `trk_tr3_id_wrap`, `trk_tr4_clutter`, `trk_sat_limits` |
 | Velocity innovation wrapped through the span, velocity state unwrapped | `trk_tr2_span` |
 | `ABORT` in each phase, `TRACK_CLEAR`, gaps above `GAP_LIMIT`, reset in mid-job | `trk_abort`, `trk_clear`, `trk_tr5_gap`, `trk_reset` |
+| Requests that meet in one cycle (`PUSH`, `ABORT`, W1C, counter reads, `COUNT_CLEAR`, configuration writes), swept across the job's port events, and the test enable | `trk_simul_irq`, `trk_simul_start`, `trk_simul_abort`, `trk_test_en` |
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
