@@ -9,7 +9,7 @@ tb_isac_trk_SRC := -f rtl/lh_isac.f $(filter-out $(shell cat rtl/lh_common.f),$(
 tb_isac_trk_FLAGS := -Wno-IMPURE
 
 chain_trk_TOP := tb_isac_trk
-chain_trk_ARGS := +frames=6
+chain_trk_ARGS := +frames=16
 chain_trk_SEED := 41
 chain_trk_TIMEOUT := 1200
 

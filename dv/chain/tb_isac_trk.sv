@@ -618,8 +618,11 @@ module tb_isac_trk;
   int last_seq;
   bit [31:0] last_tracks[$][12];
   int confirm_list[NUM_TARGETS] = '{default: 0};
+  bit [31:0] target_track[NUM_TARGETS];
   real range_truth[NUM_TARGETS];
   real velocity_truth[NUM_TARGETS];
+  real worst_range_error[NUM_TARGETS] = '{default: 0.0};
+  real worst_velocity_error[NUM_TARGETS] = '{default: 0.0};
   lh_scene scene;
 
   function automatic bit [31:0] beat_word(logic [127:0] beat, int lane);  /*verilator no_inline_task*/
@@ -745,6 +748,10 @@ module tb_isac_trk;
     return real'($signed(words[5])) / 65536.0;
   endfunction
 
+  function automatic real magnitude(real x);  /*verilator no_inline_task*/
+    return x < 0.0 ? -x : x;
+  endfunction
+
   function automatic bit near_target(bit [31:0] words[12], int p);  /*verilator no_inline_task*/
     real range_error = track_range(words) - range_truth[p];
     real velocity_error = track_velocity(words) - velocity_truth[p];
@@ -763,6 +770,7 @@ module tb_isac_trk;
     longint deadline;
     logic [31:0] status;
     int job;
+    int hits[NUM_TARGETS][$];
 
     job = jobs_done;
     list_addr = TRK_LIST_BASE + JOB_STRIDE * 64'(job);
@@ -815,9 +823,13 @@ module tb_isac_trk;
     model.run_job(job_in, job_out);
     check_track_list(job, track_addr, job_out);
 
-    // Tracks of this list
-    $display("track list %0d (frame %0d, %0d detections): %0d entries, %0d confirmed", job, f.seq,
-             f.entries.size(), last_tracks.size(), job_out.final_hdr[lh_trk_pkg::TW_LIVE][22:16]);
+    // Tracks of this list against the truth at its stamp
+    for (int p = 0; p < NUM_TARGETS; p++)
+      range_truth[p] = scene.range_bin_at(p, scene.symbol_time(SYMBOLS * f.seq));
+    $display("track list %0d (frame %0d, %0d detections): %0d entries, %0d confirmed, truth %.4f %.4f %.4f bins",
+             job, f.seq, f.entries.size(), last_tracks.size(),
+             job_out.final_hdr[lh_trk_pkg::TW_LIVE][22:16], range_truth[0], range_truth[1],
+             range_truth[2]);
     foreach (last_tracks[i]) begin
       bit known = 1'b0;
       $display("  slot %0d ID %h status %0d: r %.4f bins, v %.4f units", last_tracks[i][0][5:0],
@@ -827,12 +839,40 @@ module tb_isac_trk;
       for (int p = 0; p < NUM_TARGETS; p++) begin
         if (!near_target(last_tracks[i], p)) continue;
         known = 1'b1;
-        if (confirm_list[p] == 0) confirm_list[p] = job + 1;
+        hits[p].push_back(i);
       end
       if (known) continue;
       other_confirmed++;
       fail($sformatf("track list %0d: confirmed track %h at %.3f bins, %.3f units is no target", job,
                      last_tracks[i][1], track_range(last_tracks[i]), track_velocity(last_tracks[i])));
+    end
+
+    // One confirmed track per target from its confirmation on, always the same
+    for (int p = 0; p < NUM_TARGETS; p++) begin
+      bit [31:0] words[12];
+      real range_error;
+      real velocity_error;
+      if (hits[p].size() == 0) begin
+        if (confirm_list[p] != 0)
+          fail($sformatf("track list %0d: target %0d at %.3f bins has lost confirmed track %h", job,
+                         p, range_truth[p], target_track[p]));
+        continue;
+      end
+      if (hits[p].size() > 1)
+        fail($sformatf("track list %0d: target %0d at %.3f bins has %0d confirmed tracks", job, p,
+                       range_truth[p], hits[p].size()));
+      words = last_tracks[hits[p][0]];
+      if (confirm_list[p] == 0) begin
+        confirm_list[p] = job + 1;
+        target_track[p] = words[1];
+      end else if (words[1] != target_track[p]) begin
+        fail($sformatf("track list %0d: target %0d moved from track %h to %h", job, p,
+                       target_track[p], words[1]));
+      end
+      range_error = magnitude(track_range(words) - range_truth[p]);
+      velocity_error = magnitude(track_velocity(words) - velocity_truth[p]);
+      if (range_error > worst_range_error[p]) worst_range_error[p] = range_error;
+      if (velocity_error > worst_velocity_error[p]) worst_velocity_error[p] = velocity_error;
     end
     jobs_done++;
   endtask
@@ -866,10 +906,15 @@ module tb_isac_trk;
     isac_write(REG_DET_CAP, 32'(CFAR_SCENE.det_cap));
   endtask
 
-  // TAU_SCALE is range bins per velocity unit per tick, times 2^48. The radio
-  // model advances an echo's phase at +2 v fc / c, as a shrinking delay does,
-  // so a positive velocity closes on the radar and lands in a positive
-  // Doppler bin. The range must then fall as v grows, so the scale is negative.
+  // TAU_SCALE is range bins per velocity unit per tick, times 2^48. In the
+  // radio model a reflector at velocity v (m/s) shrinks its delay at 2 v / c
+  // and advances its phase at +2 v fc / c, so a positive Doppler bin closes
+  // and the range falls at v / bin per second, with a bin of c / (2 fs) =
+  // 1.2199 m. A velocity unit is a Doppler bin at M = 512, lambda / (2 x 512 x
+  // T) = 1.1711 m/s with the mean symbol period T = 8.9286 us, and a tick is
+  // a clock of the time base at 307.2 MHz. Then tau = -1.1711 / 1.2199 /
+  // 307.2e6 = -3.125e-9 bins per unit per tick, and TAU_SCALE = -879,609.
+  // +tau_scale_flip programs the wrong sign, to show that the run catches it.
   function automatic int tau_scale_of(lh_scene source);  /*verilator no_inline_task*/
     real bin_metres;
     real unit_mps;
@@ -882,6 +927,7 @@ module tb_isac_trk;
     logic [31:0] value;
     int tau_scale;
     tau_scale = tau_scale_of(scene);
+    if ($test$plusargs("tau_scale_flip")) tau_scale = -tau_scale;
     $display("TAU_SCALE %0d (%.4e bins per unit per tick)", tau_scale, real'(tau_scale) / 2.0 ** 48);
     trk_cfg = lh_trk_model::cfg_reset();
     trk_cfg.tau_scale = TAU_W'(tau_scale);
@@ -973,8 +1019,13 @@ module tb_isac_trk;
         $display("MEASURE chain_trk_velocity_error_target%0d_units %.4f %.1f", p,
                  track_velocity(last_tracks[i]) - velocity_truth[p], VELOCITY_TOLERANCE);
       end
+      $display("MEASURE chain_trk_worst_range_error_target%0d_bins %.4f %.1f", p,
+               worst_range_error[p], RANGE_TOLERANCE);
+      $display("MEASURE chain_trk_worst_velocity_error_target%0d_units %.4f %.1f", p,
+               worst_velocity_error[p], VELOCITY_TOLERANCE);
       $display("MEASURE chain_trk_confirm_list_target%0d %0d %0d", p, confirm_list[p],
                trk_cfg.confirm_n);
+      if (confirm_list[p] == 0) fail($sformatf("target %0d never confirmed", p));
       if (found != 1)
         fail($sformatf("target %0d at %.3f bins, %.3f units: %0d confirmed tracks", p,
                        range_truth[p], velocity_truth[p], found));
@@ -988,10 +1039,14 @@ module tb_isac_trk;
   endtask
 
   // Run length and watchdog
-  int watchdog_cycles = 4_000_000;
-  int frame_count = 6;
+  int watchdog_cycles;
+  int frame_count = 16;
 
   initial begin
+    int frames_asked;
+    frames_asked = frame_count;
+    void'($value$plusargs("frames=%d", frames_asked));
+    watchdog_cycles = 1_000_000 + 400_000 * frames_asked;
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     repeat (watchdog_cycles) @(posedge clk);
     $fatal(1, "TEST FAILED: watchdog at cycle %0d, %0d track lists", cycle, jobs_done);
@@ -1001,18 +1056,30 @@ module tb_isac_trk;
     longint deadline;
     void'($value$plusargs("frames=%d", frame_count));
 
+    // The standard distances with speeds that move every target by more than
+    // two bins in 16 frames, without crossings. A positive velocity closes.
     scene = new(SCENE_SEED);
-    scene.add_standard_targets();
+    scene.add_reflector(6.0, -160.0, 10.0, 1'b1, 1'b1);
+    scene.add_reflector(10.0, -200.0, 10.0, 1'b1, 1'b1);
+    scene.add_reflector(21.0, 230.0, 10.0, 1'b1, 1'b1);
+    scene.motion = 1'b1;
     scene.marker_offset = MARKER_OFFSET;
     scene.finish();
 
-    // The radio model holds each delay for the whole run, so the range truth
-    // is the scene distance. At 10 m/s a target would move 0.06 bin in six frames.
+    // Travel between the first and last stamps, inside the kept bins
     for (int p = 0; p < NUM_TARGETS; p++) begin
-      range_truth[p] = scene.range_bin(p);
+      real first_bin;
+      real last_bin;
+      first_bin = scene.range_bin_at(p, 0.0);
+      last_bin = scene.range_bin_at(p, scene.symbol_time(SYMBOLS * (frame_count - 1)));
       velocity_truth[p] = scene.doppler_bin(p, 512);
-      $display("target %0d: %.1f m at %.1f m/s, %.4f bins and %.4f units", p, scene.distance[p],
-               scene.velocity[p], range_truth[p], velocity_truth[p]);
+      $display("target %0d: %.1f m at %.1f m/s, %.4f to %.4f bins, %.4f units", p,
+               scene.distance[p], scene.velocity[p], first_bin, last_bin, velocity_truth[p]);
+      if (last_bin - first_bin < 2.0 && first_bin - last_bin < 2.0)
+        fail($sformatf("target %0d moves %.3f bins over the run", p, last_bin - first_bin));
+      if (first_bin < 0.5 || last_bin < 0.5 || first_bin > RANGE_BINS - 1.5 ||
+          last_bin > RANGE_BINS - 1.5)
+        fail($sformatf("target %0d leaves the kept bins", p));
     end
 
     // Reset and registers

@@ -22,18 +22,23 @@ class lh_radio_synth;
   lh_ref_sc_t references[FFT_N];
 
   function new(lh_scene scene);
-    real angle;
     this.scene = scene;
     delay_re   = new[scene.num_reflectors()];
     delay_im   = new[scene.num_reflectors()];
+    set_delays(0.0);
+    clipped = 0;
+  endfunction
+
+  // Delay phasors at time_s, which matters only for a scene with motion
+  function void set_delays(real time_s);
+    real angle;
     for (int p = 0; p < scene.num_reflectors(); p++) begin
       for (int k = 0; k < FFT_N; k++) begin
-        angle = -2.0 * PI * scene.delay(p) * lh_scene::signed_bin(k) * scene.spacing_hz;
+        angle = -2.0 * PI * scene.delay_at(p, time_s) * lh_scene::signed_bin(k) * scene.spacing_hz;
         delay_re[p][k] = $cos(angle);
         delay_im[p][k] = $sin(angle);
       end
     end
-    clipped = 0;
   endfunction
 
   static function int to_sample(real x, ref int clip_count);
@@ -90,6 +95,7 @@ class lh_radio_synth;
     int cp;
 
     time_s = real'(scene.symbol_start(symbol)) / scene.sample_rate;
+    if (scene.motion) set_delays(time_s);
     for (int k = 0; k < FFT_N; k++) begin
       lh_scene::transmitted(scene.reference(symbol, k), tx_re[k], tx_im[k]);
     end

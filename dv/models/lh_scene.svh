@@ -161,6 +161,28 @@ class lh_scene;
     return 2.0 * velocity[p] * carrier_hz / SPEED_OF_LIGHT;
   endfunction
 
+  // Motion. With motion set, a reflector starts at its distance at time 0,
+  // the first sample of symbol 0, and closes at its velocity, so the delay
+  // shrinks at 2 v / c as the Doppler above has it. The echo level stays that
+  // of the starting distance, which holds the SNR over the run.
+  bit motion = 1'b0;
+
+  function real symbol_time(int symbol);
+    return real'(symbol_start(symbol)) / sample_rate;
+  endfunction
+
+  function real distance_at(int p, real time_s);
+    return motion ? distance[p] - velocity[p] * time_s : distance[p];
+  endfunction
+
+  function real delay_at(int p, real time_s);
+    return motion ? 2.0 * distance_at(p, time_s) / SPEED_OF_LIGHT : delay(p);
+  endfunction
+
+  function real range_bin_at(int p, real time_s);
+    return distance_at(p, time_s) / (SPEED_OF_LIGHT / (2.0 * FFT_N * spacing_hz));
+  endfunction
+
   // Fix random phases, noise and gain once the reflectors are in place. The
   // SNR is the echo power of the scene targets per active subcarrier over the
   // noise power per bin, before the time-domain gain.
