@@ -210,11 +210,13 @@ Kalman tracker
 * ``ABORT`` now reaches the units in its setup cycle, from the APB inputs
   through control's decode into the issue logic of fetch and the writer. The
   tracker's synthesis and the control unit's layout ran before this change.
-* The chain test (``make chain-trk``) holds every target at a fixed delay, so
-  its ranges never move and the sign of ``TAU_SCALE`` that it programs
-  (negative, since a positive Doppler bin of the radio model is a closing
-  target) is not shown by the run. The Lhotse-ISAC specification does not
-  say whether a positive velocity bin is closing or opening.
+* The chain test (``make chain-trk``) moves each target's delay once a
+  symbol and keeps its echo level at the starting distance. Its truth is
+  taken at each list's time stamp, while a detection measures the range at
+  mid-frame, a bias of about 0.1 bin inside the 0.6-bin bound. It runs one
+  seed and one scene. The Lhotse-ISAC specification does not say whether a
+  positive velocity bin is closing or opening, so the sign of ``TAU_SCALE``
+  follows the radio model, in which a positive bin is a closing target.
 * ``trk_list1024`` takes 56,071 clocks with two association rounds. The
   three-round worst case of 64 tracks on one spot is measured on the
   association unit alone (97,354 clocks in ``trk_assoc_full``), not in a

@@ -178,15 +178,19 @@ and software uses `sw/lh_trk_regs.h`.
 | Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,691 of 2,705 (99.5%), branches 1,888 of 1,901 (99.3%), 63 of 63 points, over the tracker's tests alone | `make coverage` |
 
 The chain test runs Lhotse-ISAC on the three-target scene at 20 dB SNR for
-six frames of 128 symbols with the detector on, copies each detection list to
-the tracker's memory when its final header is written and pushes one job for
-it. It checks every list against the detector model, every track list word
-against the tracker model, and the confirmed tracks against the scene. It
-runs outside CI (about 4 CPU-minutes):
+16 frames of 128 symbols with the detector on. The targets move at -160,
+-200 and +230 m/s, so each range changes by 2.3 to 3.2 bins over the run.
+Each detection list is copied to the tracker's memory when its final header
+is written, and one job is pushed for it. The test checks every list against
+the detector model, every track list word against the tracker model, and the
+confirmed tracks against the scene at each list's time stamp. With
+`TAU_SCALE` of the wrong sign (`+tau_scale_flip`) it fails, with tracks
+coasting away from their targets. It runs outside CI (about 80 CPU-seconds
+after the build):
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Lhotse-ISAC lists into the tracker, three targets, six frames at `M` = 128 | every target has one confirmed track within 0.6 bin and 2.5 units, no other confirmed track, every track list word equal to the model | every target confirmed on the third list, errors up to 0.215 bin and 1.44 units, no other confirmed track, 408 of 408 words equal | `make chain-trk` |
+| Lhotse-ISAC lists into the tracker, three moving targets, 16 frames at `M` = 128 | every target has one confirmed track within 0.6 bin and 2.5 units from its confirmation on, with one ID, no other confirmed track, every track list word equal to the model | every target confirmed on the third list and kept its ID, errors up to 0.212 bin and 1.22 units, no other confirmed track, 1,088 of 1,088 words equal | `make chain-trk` |
 
 Closure figures of the tracker:
 
