@@ -229,7 +229,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
 | `make pnr` | layout of the units within 40,000 cells, or of any module of either block with its parameters (`LH_UNIT="<module>[:P=V,...] ..."`), then `syn/pnr_check.py` on the flow's reports, by hand (30 minutes to over two hours a unit) |
-| `make chain-trk` | the chain test of Lhotse-ISAC feeding the tracker, outside CI (about 4 CPU-minutes) |
+| `make chain-trk` | the chain test of Lhotse-ISAC feeding the tracker on moving targets, outside CI (about 8 CPU-minutes with the build) |
 | `make chain-aoa` | the chain test of four Lhotse-ISAC blocks feeding the estimator, outside CI (about 22 CPU-minutes, nearly all of it the build) |
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and `top_scene_m128` on the netlist in Verilator, by hand |
 
