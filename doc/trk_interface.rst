@@ -219,7 +219,8 @@ Each case below gets ``PSLVERR`` and changes nothing:
 
 A ``CTRL`` write with ``ABORT`` set aborts, and its ``PUSH`` and
 ``TRACK_CLEAR`` bits are ignored with no ``PSLVERR``. A write with both
-``PUSH`` and ``TRACK_CLEAR`` gets ``PSLVERR`` and changes nothing. A write is
+``PUSH`` and ``TRACK_CLEAR`` but not ``ABORT`` gets ``PSLVERR`` and changes
+nothing. A write is
 judged by the state in its setup cycle, and a read returns the state of its
 setup cycle. An accepted write takes effect at the end of its access cycle,
 so the logic sees it from the next cycle on. ``ABORT`` is the exception, as
