@@ -369,7 +369,7 @@ unit by unit from the same ``syn/config.mk`` and SDC, which read
 =====================  ==========  ===========================================
 Unit                   Cells       Layout
 =====================  ==========  ===========================================
-``lh_trk_fetch``       3,745       floorplan at 20% utilization (below)
+``lh_trk_fetch``       3,745       laid out at 20% utilization, passed
 ``lh_trk_ctrl``        6,295       laid out, passed
 ``lh_trk_wr``          13,618      laid out, passed
 ``lh_trk_predict``     22,603      within the limit
@@ -381,7 +381,31 @@ Unit                   Cells       Layout
 The fetch unit is mostly its measurement RAM, 14 macros of 512x8 (2,458 um²)
 beside 520 um² of cells. At 40% utilization the macros and their halos took
 71% of the core and the macro placer found no tiling (MPL-0003), so the
-fetch unit alone is floorplanned at 20%.
+fetch unit alone is floorplanned at 20%. Its first run stopped there, and
+the second, at 20%, passes every check:
+
+=================================  ================
+Quantity                           ``lh_trk_fetch``
+=================================  ================
+cells after synthesis              3,745
+standard cells after layout        5,876
+RAM macros                         14 (512x8)
+standard-cell area                 634.0 um²
+macro area                         2,457.8 um²
+utilization                        20.8%
+worst setup slack (WC)             +1,692.23 ps
+total negative setup slack         0
+worst hold slack (BC)              +16.63 ps
+router DRC violations              0
+unrouted nets                      none
+run time                           14.6 min
+peak memory                        4.34 GB
+check                              passed
+=================================  ================
+
+Its worst setup path runs from ``i_job`` into the entry address
+``entry_addr_r``, and its worst hold path from ``i_axi_rdata`` to the read
+data register ``r_data_q``.
 
 =================================  ==============  ==============
 Quantity                           ``lh_trk_ctrl``  ``lh_trk_wr``
