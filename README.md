@@ -175,7 +175,7 @@ and software uses `sw/lh_trk_regs.h`.
 | Slow targets at `M` = 128, 256 and 512 for 2,000 jobs at the reset registers | no miss | no miss | `make run-trk_tr1_slow` |
 | Model against a double-precision Kalman filter on the model's own assignments | within the accuracy table of the specification | not met: `v` up to 8.0 and `p_vv` up to 2.8 times its bound, `r`, `p_rr` and `p_rv` within (see the known issues) | `make run-trk_model_accuracy` |
 | Mutation rows M072 to M101, drawn across the tracker's units with the same script | each killed, proved equivalent with eqy or one of at most two waivers | 28 killed (M073, M074 and M088 by the test they moved to), M079 and M093 waived | `make mutants MUTANTS="M072 ... M101"` |
-| Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,691 of 2,705 (99.5%), branches 1,888 of 1,901 (99.3%), 63 of 63 points, over the tracker's tests alone | `make coverage` |
+| Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,667 of 2,680 (99.5%), branches 1,875 of 1,887 (99.4%), 63 of 63 points, over the tracker's tests alone | `make coverage` |
 
 The chain test runs Lhotse-ISAC on the three-target scene at 20 dB SNR for
 16 frames of 128 symbols with the detector on. The targets move at -160,
@@ -224,7 +224,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make elab` | Yosys `read_slang` on the whole design; fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
-| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, and of the estimator's result order, read pairing, job queue and progress bounds, and the tracker's job queue, in `dv/formal/` |
+| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, of the estimator's result order, read pairing, job queue and progress bounds, and of the tracker's job queue, assignments, commit, IDs and progress bounds, with their cover runs, in `dv/formal/` |
 | `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC, the estimator and the tracker) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
@@ -291,12 +291,13 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests, both blocks | every test passes | 209 of 209 in the last `.ci/run`, no known failure; the three entries split from `top_enable_last_ref` after it pass with it in a run of their own | `make test` |
-| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,253 of 4,253 (100.0%), branches 2,481 of 2,485 (99.8%); the estimator lines 2,061 of 2,070 (99.6%), branches 1,502 of 1,513 (99.3%); the shared wrappers 25 of 25 and 16 of 16 | `make coverage` (in CI as `make coverage-report` after `make test`) |
+| Unit and top-level tests, all three blocks | every test passes | 264 of 265 in the last `.ci/run`, the other being the known failure `trk_model_accuracy` | `make test` |
+| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,211 of 4,211 (100.0%), branches 2,467 of 2,471 (99.8%); the estimator lines 2,014 of 2,023 (99.6%), branches 1,504 of 1,513 (99.4%); the tracker lines 2,667 of 2,680 (99.5%), branches 1,875 of 1,887 (99.4%); the shared files 89 of 89 and 40 of 40 | `make coverage` (in CI as `make coverage-report` after `make test`) |
 | Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage` |
-| Proofs | every proof passes, depth stated if bounded | 16 of 16, all unbounded (k-induction or pdr), 6 of them the estimator's | `make formal` |
-| Mutation rows, both blocks | each killed, proved equivalent or at most two waivers a block | 55 killed, 6 proved equivalent with eqy, 3 waived (M003, M018, M043) | `make mutants` |
+| Cover points of the tracker's test plan | every point hit | 63 of 63 | `make coverage` |
+| Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 30 of 30: 22 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
+| Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 94 rows: 83 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps on the RTL with the channel map, before the quarter-LSB clutter mean, 815,735 cells, units kept (638,361 cells and +1,028.8 ps before the channel map) | `make synth SYNTH_KEEP_UNITS=1` |
 | Layout of every unit or module within 40,000 cells, both blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 7 of 8 finished runs pass, among them `lh_aoa_snap`, `lh_fft_rotator` and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route (see the layout table below) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass on that netlist (815,735 cells), 36 output checks and 10 register reads | `make gate-reset` |
@@ -305,12 +306,12 @@ Sign-off figures:
 | One estimator test on its netlist | `aoa_errors` passes | pass, and `aoa_scene` with its NumPy check | `make gate-test GATE_TOP=lh_aoa` |
 
 The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
-cache took 43.0 minutes on 8 cores, shared with a gate-level build and other
-test runs, and 163.7 CPU-minutes (user 155.7, system 8.0), within the budget
-of 180 that lets it finish on 2 cores inside the two-hour limit. Of that,
-`make test` took 134.5 CPU-minutes (builds 51.4, runs 79.1), `make mutants`
-28.4 (64 rows), `make formal` 2.0, and lint, elaboration and the coverage
-report about one together. The mutation copies build from the compiler cache
+cache took 15.1 minutes on 8 cores, shared with a layout run, and
+95.5 CPU-minutes over its steps, well within the budget of 180 that lets it
+finish on 2 cores inside the two-hour limit. Of that, `make test` took
+62.9 CPU-minutes, `make formal` 13.4 (30 runs beside the suite),
+`make mutants` 18.8 (94 rows), and lint, elaboration and the coverage report
+under half a minute together. The mutation copies build from the compiler cache
 of the suite, which needs ccache's sloppiness options for the precompiled
 header and a fixed number of output files (`--output-groups 8`).
 The top-level testbench compiles each task as a function of its
