@@ -57,8 +57,8 @@ Not yet run or not met
   (``fakeregfile_128x64``), whose Liberty files state neither the polarity of
   the write mask nor what a read of a word being written returns. Our models
   assume that a set mask bit writes its data bit, and the wrapper never reads
-  a word in the clock it is written. The map export with these buffers has
-  not been laid out.
+  a word in the clock it is written. The map export with these buffers
+  passes its layout (layout.rst).
 * Frames that the abort and gap tests plan by hand have no watch on the
   ports, so their time stamps are only compared across their own headers,
   and a wrong stamp at the source would not show there. The scene tests

@@ -104,7 +104,7 @@ out, ``make pnr`` gave the same counts):
 Unit            Cells       Layout
 ==============  ==========  ====================================================
 ``lh_axi_mst``  3,357       laid out
-``lh_mapx``     5,908       laid out
+``lh_mapx``     5,908       laid out, again with macro buffers (10,562)
 ``lh_ctrl``     18,495      laid out (19,476 on the RTL with the deferred enable)
 ``lh_ingest``   24,115      within the limit, not yet laid out
 ``lh_ctdma``    56,428      over the limit
@@ -178,6 +178,34 @@ control (DR25). The layout of ``lh_ingest`` was started after it and stopped
 unfinished. A second run on the RTL with the channel map and time stamp was
 stopped in detailed route, in the first iteration at 80% with 3,052
 violations left, after 95 minutes of detailed route at up to 12.6 GB.
+
+The map export was laid out again after its reorder buffers moved to
+register-file macros (microarchitecture.rst, Map export). It passes every
+check in its first run on that RTL:
+
+=================================  ==========================
+Quantity                           ``lh_mapx`` (macro buffers)
+=================================  ==========================
+cells after synthesis              10,562
+standard cells after layout        12,376
+RAM macros                         8 (4 128x64, 4 regfile 128x64)
+standard-cell area                 1,568.9 um²
+macro area                         2,568.2 um²
+utilization                        41.6%
+worst setup slack (WC)             +1,802.53 ps
+total negative setup slack         0
+worst hold slack (BC)              +6.52 ps
+router DRC violations              0
+unrouted nets                      none
+run time                           17.9 min
+peak memory                        5.89 GB
+check                              passed
+=================================  ==========================
+
+The write-mask nets that synthesis left unbuffered (one inverter on 32 mask
+pins per lane) were buffered by the flow, and the worst setup path now runs
+from ``i_cell_valid`` to the address of a row macro. The worst hold path
+runs from ``i_cell_data`` to the write data of a row macro.
 
 Modules below the large units
 -----------------------------
