@@ -203,8 +203,9 @@ check                              passed
 =================================  ==========================
 
 The write-mask nets that synthesis left unbuffered (one inverter on 32 mask
-pins per lane) were buffered by the flow, and the worst setup path now runs
-from ``i_cell_valid`` to the address of a row macro. The worst hold path
+pins per lane) no longer limit timing once the flow has repaired the design,
+and the worst setup path runs from ``i_cell_valid`` to the address of a row
+macro. The worst hold path
 runs from ``i_cell_data`` to the write data of a row macro.
 
 Modules below the large units
