@@ -281,7 +281,10 @@ block floating point cells (12-bit I and Q, 8-bit exponent). Every header
 | Peak, while the Doppler engine runs | 0.25 beat per clock, 1.2 GB/s at 307.2 MHz (four times the map) |
 | Average over a 512-symbol frame | 2 MB per frame, about 0.15 beat per clock |
 
-The reorder buffers and the write path are sized for the peak. The unit test
+The reorder buffers and the write path are sized for the peak. The buffers
+sit on four register-file macros, one 256 x 32 array per lane that holds both
+buffers, which took the map export from 159,019 cells and 34,664 flops to
+10,562 cells and 1,653 flops (`make synth SYNTH_TOP=lh_mapx`). The unit test
 `make run-mapx_chan_m512` took 1,048,576 channel map values of two 512-symbol
 frames in 1,049,468 clocks (one value per clock) beside the map, with a fast
 memory. The scene and latency tests of the table above run with the channel
@@ -340,6 +343,7 @@ machine shared with other jobs.
 | --- | --- | --- | --- | --- | --- | --- |
 | `lh_axi_mst` | 3,357 | +1,629.95 ps | +5.28 ps (WC) | 0 | 41.1 min, 2.46 GB | pass |
 | `lh_mapx` (before the channel map) | 5,908 | +1,800.60 ps | +0.40 ps (BC) | 0 | 48.4 min, 4.31 GB | pass |
+| `lh_mapx` with the channel map, reorder buffers on register-file macros | 10,562 | +1,802.53 ps | +6.52 ps (BC) | 0 | 17.9 min, 5.89 GB | pass |
 | `lh_ctrl` | 19,476 | +1,229.35 ps | +34.30 ps (BC) | 0 | 93.6 min, 6.91 GB | pass |
 | `lh_ingest` | 24,115 | | | | stopped twice in detailed route | no figure |
 | `lh_refdiv_lane` | 19,098 | +1,653.68 ps | +5.57 ps (WC) | 0 | 31.4 min, 6.34 GB | pass |
@@ -348,6 +352,9 @@ machine shared with other jobs.
 | `lh_fft_rotator:SPAN=256,SPATIAL=0` | 34,857 | +1,212.12 ps | +13.15 ps (WC) | 0 | 85.9 min, 10.41 GB | pass |
 | `lh_aoa_snap` | 17,786 | +1,703.85 ps | +25.35 ps (BC) | 0 | 163.3 min, 6.29 GB | pass |
 | `lh_aoa_peak` | 21,670 | +1,380.62 ps after global route | +10.20 ps (BC) after global route | | stopped in detailed route after 135 min | no figure |
+| `lh_trk_fetch`, at 20% utilization | 3,745 | +1,692.23 ps | +16.63 ps (BC) | 0 | 14.6 min, 4.34 GB | pass |
+| `lh_trk_ctrl` | 6,295 | +1,468.38 ps | +27.37 ps (BC) | 0 | 12.0 min, 3.45 GB | pass |
+| `lh_trk_wr` | 13,618 | +1,571.27 ps | +31.21 ps (BC) | 0 | 19.1 min, 5.41 GB | pass |
 
 The other modules of the five large Lhotse-ISAC units and the other units of
 the estimator (`lh_aoa_ctrl`, `lh_aoa_fetch`, `lh_aoa_wr` and both
