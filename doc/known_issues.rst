@@ -209,8 +209,10 @@ Kalman tracker
   progress bounds follow the units' own issue policy, so they show that a
   due step is taken in time, not that it falls due as early as it could.
 * ``ABORT`` now reaches the units in its setup cycle, from the APB inputs
-  through control's decode into the issue logic of fetch and the writer. The
-  tracker's synthesis and the control unit's layout ran before this change.
+  through control's decode into the issue logic of fetch and the writer.
+  This is the tracker's worst path in synthesis (+914.6 ps into the writer's
+  next address), and a layout of the whole tracker would have to keep it,
+  while the unit layouts see it only as port delays.
 * The chain test (``make chain-trk``) moves each target's delay once a
   symbol and keeps its echo level at the starting distance. Its truth is
   taken at each list's time stamp, while a detection measures the range at

@@ -468,6 +468,15 @@ gate and update, each of which leaves more than a third of the period. One
 endpoint is unconstrained (``u_wr.bready_r``), whose input depends only on
 reset. The tracker is above 40,000 cells, so it is laid out unit by unit.
 
+A second run followed when ``ABORT`` moved to its setup cycle, which makes a
+path from the APB inputs through control's decode into the issue logic of
+fetch and the writer. It gave 166,265 cells, 19,028 flip-flops and
+26,927 um², and no negative slack. Its worst endpoint is now
+``u_wr.next_addr_r`` at +914.6 ps, from ``i_apb_paddr`` through the abort
+decode and the writer's burst planning into the 40-bit address add, which
+includes the 651 ps input delay of the SDC. The multipliers follow at
++1,211.8 ps (``u_predict``) and above, and the ICG enable has +2,511.1 ps.
+
 Gate-level simulation
 ---------------------
 

@@ -196,7 +196,7 @@ Closure figures of the tracker:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,192.7 ps, ICG enable +2,511.1 ps, 166,908 cells, 51 RAM macros | `make synth SYNTH_TOP=lh_trk` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +914.6 ps (the abort path from APB into the writer), ICG enable +2,511.1 ps, 166,265 cells, 51 RAM macros | `make synth SYNTH_TOP=lh_trk` |
 | Proofs: job queue, one measurement per track and one track per measurement, table written only in the commit, distinct live IDs, fetch and writer progress bounds | every proof passes and its cover run reaches its target | 6 of 6 unbounded, 6 of 6 covers reached | `make formal` |
 | Layout of the units within 40,000 cells | every net routed, no DRC violation, no negative setup or hold slack at either corner | `lh_trk_fetch`, `lh_trk_ctrl` and `lh_trk_wr` pass (doc/layout.rst) | `make pnr LH_UNIT=<unit>` |
 
