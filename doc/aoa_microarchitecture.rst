@@ -20,7 +20,7 @@ Unit               Job
 ``lh_aoa_fetch``   header reads and checks, entry reads, element reads, the
                    second header read, the AR and R channels
 ``lh_aoa_snap``    two-slot snapshot buffer, exponent alignment, calibration
-``lh_aoa_beam``    azimuth and elevation stages with ping-pong buffers
+``lh_aoa_beam``    azimuth and elevation stages with a column buffer of two halves
 ``lh_aoa_peak``    beam power, maximum, neighbour read, fit, result entry
 ``lh_aoa_wr``      result headers and entries, the AW, W and B channels
 ``lh_aoa``         top: the units, the AXI port and the clock gate

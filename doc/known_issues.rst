@@ -232,4 +232,9 @@ Kalman tracker
   ``JOBS_DONE`` and ``COUNT_CLEAR`` against ``AXI_ERRORS`` are not swept.
 * An ``ABORT`` in the cycle a job starts or ends may now meet the start or
   finish pulse at the units, and the assertion that kept them apart is gone.
-  The sweeps pass through both cycles.
+  The sweeps pass through both cycles and the writer and association proofs
+  allow the abort in those cycles, but no test puts an abort in the cycle of
+  a prediction or association start, where those units drop the start. A
+  review run of the unit testbenches with that change passed. Two of the
+  control unit's abort assertions (``a_abort_while_running``,
+  ``a_abort_held``) now restate how the pulse is made and check little.

@@ -112,10 +112,11 @@ module lh_trk_assoc_formal
     if (init_r) assume (!i_rst_n);
     assume (i_entries <= LIMIT_W'(MEAS_MAX));
 
-    // Control starts a job only while none runs, and never in an abort
-    // cycle. Predict results, GATE and the measurements hold for the job.
+    // Control starts a job only while none runs, and an abort may come in
+    // the same cycle. Predict results, GATE and the measurements hold for
+    // the job.
     if (i_rst_n) begin
-      if (i_start) assume (!u_props.job_r && !i_abort);
+      if (i_start) assume (!u_props.job_r);
       if (u_props.job_r) begin
         assume (i_entries == entries_r && i_gated == gated_r && i_confirmed == confirmed_r);
         assume (i_gate == gate_r && i_meas_valid == meas_valid_r);

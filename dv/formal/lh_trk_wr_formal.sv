@@ -258,12 +258,12 @@ module lh_trk_wr_formal
     if (i_rst_n) begin
       if (i_job_start) assume (!job_r);
       if (i_abort)
-        assume ((job_r || i_job_start) && !(abort_r && !i_job_start) && !i_finish && !job_done);
+        assume ((job_r || i_job_start) && !(abort_r && !i_job_start) && !job_done);
       if (i_info_valid) assume (job_r && !i_job_start && !info_r);
       if (i_info_valid && !i_info_open) assume (abort_r || i_abort);
       if (i_fetch_done) assume (job_r && !i_job_start && info_r && !fetch_r);
       if (i_commit) begin
-        assume (job_r && !i_job_start && fetch_r && u_props.open_want_r && !abort_r && !i_abort);
+        assume (job_r && !i_job_start && fetch_r && u_props.open_want_r && !abort_r);
         assume (!committing_r && !committed_r && !finish_r);
       end
       if (i_entry_valid) assume (committing_r && entries_r < LIMIT_W'(ENTRY_LIMIT));
