@@ -549,6 +549,19 @@ Output                 In reset     After reset
 ``o_irq``              known        0
 =====================  ===========  ===========
 
+For the tracker (``make gate-reset GATE_TOP=lh_trk``,
+``dv/gate/tb_trk_gate_reset.sv``) the same checks run on the same nine
+control outputs, 68 of them through and after reset, and 30 APB reads follow
+from the first cycle after release, among them every configuration register,
+``STATUS``, ``IRQ_STATUS``, ``ID_NEXT``, the counters and an unmapped address
+that must return 0 with ``PSLVERR``. The three reset testbenches share their
+reset hold, output checks and APB read in ``dv/gate/gate_reset_checks.svh``.
+The first run, on the tracker's first netlist, failed on ``o_axi_wlast``,
+which was X in reset and after it, because the writer compared its beat
+count with the head of a FIFO that is not reset. WLAST is now held low while
+no burst is open, and the run on the netlist after that change passes (68
+output checks, 30 reads, no error; compile 8 s at 1.6 GB, run 7 s).
+
 One top-level test
 ~~~~~~~~~~~~~~~~~~
 
