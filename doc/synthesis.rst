@@ -576,6 +576,9 @@ that take data through every unit with the results checked:
 * ``aoa_errors`` for the estimator. Eleven jobs each get an error response
   on one kind of access, and each is followed by a clean job (about 42,000
   clocks). Every result entry and header is checked against the model.
+* ``trk_errors`` for the tracker. Six kinds of error response each end a
+  job, and each is followed by a clean job, with every track list word
+  checked against the model.
 
 Verilator 5.052 needs two workarounds here:
 
@@ -717,6 +720,26 @@ Target                                Step                        Time          
 ``GATE_TEST=aoa_scene``               ``aoa_scene``, 109,700      2 min 24 s    0.1 GB       pass
                                       clocks, NumPy check
 ====================================  ==========================  ============  ===========  ========
+
+On the tracker's netlist after the WLAST change (166,265 cells), with the
+machine shared with a layout and a CI run:
+
+====================================  ==========================  ============  ===========  ========
+Target                                Step                        Time          Peak memory  Result
+====================================  ==========================  ============  ===========  ========
+``make gate-reset GATE_TOP=lh_trk``   Icarus compile              8 s           1.6 GB
+``make gate-reset GATE_TOP=lh_trk``   reset, 68 output checks     7 s           0.6 GB       pass
+                                      and 30 register reads
+``make gate-test GATE_TOP=lh_trk``    Yosys flatten               22 s          1.6 GB
+``make gate-test GATE_TOP=lh_trk``    Verilator                   1 min 32 s    2.0 GB
+``make gate-test GATE_TOP=lh_trk``    C++ compile                 1 min 21 s    0.6 GB
+``make gate-test GATE_TOP=lh_trk``    ``trk_errors``              4 s                        pass
+====================================  ==========================  ============  ===========  ========
+
+On the first netlist ``trk_reset`` and ``trk_scene`` (500 jobs) also passed
+as gate-level tests. The gate builds of the estimator and the tracker leave
+out the cover module and the bound properties, which reach inside the block,
+as the Lhotse-ISAC build does.
 
 The estimator's reset test also passes with a reset of four cycles
 (``GATE_RESET_CYCLES=4``). The whole estimator build never held more than

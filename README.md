@@ -231,7 +231,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make pnr` | layout of the units within 40,000 cells, or of any module of either block with its parameters (`LH_UNIT="<module>[:P=V,...] ..."`), then `syn/pnr_check.py` on the flow's reports, by hand (30 minutes to over two hours a unit) |
 | `make chain-trk` | the chain test of Lhotse-ISAC feeding the tracker on moving targets, outside CI (about 8 CPU-minutes with the build) |
 | `make chain-aoa` | the chain test of four Lhotse-ISAC blocks feeding the estimator, outside CI (about 22 CPU-minutes, nearly all of it the build) |
-| `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and `top_scene_m128` on the netlist in Verilator, by hand |
+| `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and one top-level test on the netlist in Verilator (`GATE_TOP=lh_aoa` or `lh_trk` for the other blocks), by hand |
 
 The three shipped builds are the default (detector and map export), `CFAR_EN = 0`
 and `MAP_EXPORT_EN = 0`. The default build has 638,361 cells after
@@ -307,6 +307,8 @@ Sign-off figures:
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
 | One estimator test on its netlist | `aoa_errors` passes | pass, and `aoa_scene` with its NumPy check | `make gate-test GATE_TOP=lh_aoa` |
+| Tracker netlist from X through reset | every control output known, register reads at their reset values | pass, 68 output checks and 30 register reads (the first netlist failed on `o_axi_wlast`, fixed in the writer) | `make gate-reset GATE_TOP=lh_trk` |
+| One tracker test on its netlist | `trk_errors` passes | pass | `make gate-test GATE_TOP=lh_trk` |
 
 The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
 cache took 15.1 minutes on 8 cores, shared with a layout run, and
