@@ -193,10 +193,9 @@ Kalman tracker
   value. The fix is a wider covariance format and a per-track exponent for
   ``S^-1``, in the model and in predict, association and update.
 * The tracker is laid out unit by unit. ``lh_trk_fetch``, ``lh_trk_ctrl``
-  and ``lh_trk_wr`` pass every check (layout.rst), the control unit on its
-  RTL before
-  ``ABORT`` moved to the setup cycle. ``lh_trk_assoc`` (74,727 cells) and
-  ``lh_trk_update`` (47,723) are over the limit, and their modules
+  and ``lh_trk_wr`` pass every check (layout.rst), the writer on its RTL
+  before ``ABORT`` moved to the setup cycle. ``lh_trk_assoc`` (74,727 cells)
+  and ``lh_trk_update`` (47,723) are over the limit, and their modules
   ``lh_trk_gate``, ``lh_trk_birth`` and ``lh_trk_kalman`` have not been laid
   out, nor has the rest of those two units.
 * The tracker's proofs run at small sizes. Association is proved for two

@@ -458,7 +458,10 @@ In the control unit the worst setup path runs from ``i_apb_paddr`` into the
 job registers ``o_job`` and the worst hold path from ``i_fetch_result`` to
 ``o_predict_start``. In the writer the worst setup path is a data register to
 ``o_axi_wdata`` and the worst hold path runs from ``i_axi_bresp`` to
-``o_axi_error``. The control unit was laid out from the RTL before ``ABORT``
-moved to its setup cycle, which adds a path from the APB inputs to
-``o_abort``.
+``o_axi_error``. These two runs of the control unit and the writer were
+made on the RTL before ``ABORT`` moved to its setup cycle. The control unit
+was laid out again after the change (6,294 cells, 7,163 after layout) and
+passes every check: +1,401.13 ps setup at WC, now on the new path from
+``i_apb_paddr`` to ``o_abort``, +25.54 ps hold at BC from ``i_apb_psel`` to
+``pready_r``, no DRC violation, 8.8 minutes at 3.43 GB.
 

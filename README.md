@@ -302,7 +302,7 @@ Sign-off figures:
 | Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 30 of 30: 22 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 94 rows: 83 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps on the RTL with the channel map, before the quarter-LSB clutter mean, 815,735 cells, units kept (638,361 cells and +1,028.8 ps before the channel map) | `make synth SYNTH_KEEP_UNITS=1` |
-| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 11 of 12 finished runs pass, among them `lh_aoa_snap`, `lh_fft_rotator`, the map export on macros, three tracker units and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, and the first run of `lh_trk_fetch` in macro placement (see the layout table below) | `make pnr LH_UNIT=<module>` |
+| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 12 of 13 finished runs pass, among them `lh_aoa_snap`, `lh_fft_rotator`, the map export on macros, three tracker units and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, and the first run of `lh_trk_fetch` in macro placement (see the layout table below) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass on that netlist (815,735 cells), 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
@@ -355,7 +355,8 @@ machine shared with other jobs.
 | `lh_aoa_snap` | 17,786 | +1,703.85 ps | +25.35 ps (BC) | 0 | 163.3 min, 6.29 GB | pass |
 | `lh_aoa_peak` | 21,670 | +1,380.62 ps after global route | +10.20 ps (BC) after global route | | stopped in detailed route after 135 min | no figure |
 | `lh_trk_fetch`, at 20% utilization | 3,745 | +1,692.23 ps | +16.63 ps (BC) | 0 | 14.6 min, 4.34 GB | pass |
-| `lh_trk_ctrl` | 6,295 | +1,468.38 ps | +27.37 ps (BC) | 0 | 12.0 min, 3.45 GB | pass |
+| `lh_trk_ctrl`, before `ABORT` moved to its setup cycle | 6,295 | +1,468.38 ps | +27.37 ps (BC) | 0 | 12.0 min, 3.45 GB | pass |
+| `lh_trk_ctrl`, with `ABORT` in its setup cycle | 6,294 | +1,401.13 ps | +25.54 ps (BC) | 0 | 8.8 min, 3.43 GB | pass |
 | `lh_trk_wr` | 13,618 | +1,571.27 ps | +31.21 ps (BC) | 0 | 19.1 min, 5.41 GB | pass |
 
 The other modules of the five large Lhotse-ISAC units and the other units of
