@@ -311,11 +311,11 @@ Sign-off figures:
 | One tracker test on its netlist | `trk_errors` passes | pass | `make gate-test GATE_TOP=lh_trk` |
 
 The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
-cache took 15.1 minutes on 8 cores, shared with a layout run, and
-95.5 CPU-minutes over its steps, well within the budget of 180 that lets it
+cache took 11.9 minutes on 8 cores, shared with a layout run, and
+88.6 CPU-minutes over its steps, well within the budget of 180 that lets it
 finish on 2 cores inside the two-hour limit. Of that, `make test` took
-62.9 CPU-minutes, `make formal` 13.4 (30 runs beside the suite),
-`make mutants` 18.8 (94 rows), and lint, elaboration and the coverage report
+58.8 CPU-minutes, `make formal` 11.7 (30 runs beside the suite),
+`make mutants` 17.8 (94 rows), and lint, elaboration and the coverage report
 under half a minute together. The mutation copies build from the compiler cache
 of the suite, which needs ccache's sloppiness options for the precompiled
 header and a fixed number of output files (`--output-groups 8`).
