@@ -197,7 +197,11 @@ Kalman tracker
   before ``ABORT`` moved to the setup cycle. ``lh_trk_assoc`` (74,727 cells)
   and ``lh_trk_update`` (47,723) are over the limit, and their modules
   ``lh_trk_gate``, ``lh_trk_birth`` and ``lh_trk_kalman`` have not been laid
-  out, nor has the rest of those two units.
+  out, nor has the rest of those two units. The first layout of
+  ``lh_trk_predict`` routed clean but stopped at the power-grid check,
+  because a ``fakeram_64x20`` macro is narrower than the pitch of the
+  platform's M5 straps and one of them fell between two (layout.rst).
+  The Lhotse-ISAC and estimator layouts that passed used no 64x20 macro.
 * The tracker's proofs run at small sizes. Association is proved for two
   tracks and two measurements, where a job has one pass per round and no
   third round, and its induction must be longer than a job, so it does not

@@ -401,7 +401,7 @@ Unit                   Cells       Layout
 ``lh_trk_fetch``       3,745       laid out at 20% utilization, passed
 ``lh_trk_ctrl``        6,295       laid out, passed
 ``lh_trk_wr``          13,618      laid out, passed
-``lh_trk_predict``     22,603      within the limit
+``lh_trk_predict``     22,603      first run stopped at the power-grid check
 ``lh_trk_assoc``       74,727      over the limit, two ``lh_trk_gate`` of 26,043
 ``lh_trk_update``      47,723      over the limit, with ``lh_trk_birth``
                                    (28,975) and ``lh_trk_kalman`` (11,632)
@@ -464,4 +464,16 @@ was laid out again after the change (6,294 cells, 7,163 after layout) and
 passes every check: +1,401.13 ps setup at WC, now on the new path from
 ``i_apb_paddr`` to ``o_abort``, +25.54 ps hold at BC from ``i_apb_psel`` to
 ``pready_r``, no DRC violation, 8.8 minutes at 3.43 GB.
+
+The first layout of the prediction unit (22,603 cells) routed with no
+violation left, but the flow's final report stopped on the power-grid check
+(PSM-0069): the VDD pins of one working-set macro, ``u_ws`` column 9, a
+``fakeram_64x20``, had no connection. That macro is 5.32 um wide and its VDD
+and VSS pins are M4 bars 5.224 um long, while the platform's grid places its
+M5 straps, which the M4 pins of a macro connect to, at a pitch of 5.4 um.
+Depending on where the placer puts it, a 64x20 macro can sit between two
+straps and get no supply. The wider macros of the other units (64x21 and up,
+with bars of 5.414 um and more) always cross one. The fix is for the RAM
+wrappers to leave out the 64x20 shape, or for our configuration to give the
+grid a finer M5 pitch, and then the unit needs its second run.
 

@@ -198,7 +198,7 @@ Closure figures of the tracker:
 | --- | --- | --- | --- |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +914.6 ps (the abort path from APB into the writer), ICG enable +2,511.1 ps, 166,265 cells, 51 RAM macros | `make synth SYNTH_TOP=lh_trk` |
 | Proofs: job queue, one measurement per track and one track per measurement, table written only in the commit, distinct live IDs, fetch and writer progress bounds | every proof passes and its cover run reaches its target | 6 of 6 unbounded, 6 of 6 covers reached | `make formal` |
-| Layout of the units within 40,000 cells | every net routed, no DRC violation, no negative setup or hold slack at either corner | `lh_trk_fetch`, `lh_trk_ctrl` and `lh_trk_wr` pass (doc/layout.rst) | `make pnr LH_UNIT=<unit>` |
+| Layout of the units within 40,000 cells | every net routed, no DRC violation, no negative setup or hold slack at either corner | `lh_trk_fetch`, `lh_trk_ctrl` and `lh_trk_wr` pass; the first run of `lh_trk_predict` routed clean but stopped at the power-grid check on a 64x20 macro (doc/layout.rst) | `make pnr LH_UNIT=<unit>` |
 
 The tracker is above 40,000 cells, so it is laid out unit by unit.
 
@@ -358,6 +358,7 @@ machine shared with other jobs.
 | `lh_trk_ctrl`, before `ABORT` moved to its setup cycle | 6,295 | +1,468.38 ps | +27.37 ps (BC) | 0 | 12.0 min, 3.45 GB | pass |
 | `lh_trk_ctrl`, with `ABORT` in its setup cycle | 6,294 | +1,401.13 ps | +25.54 ps (BC) | 0 | 8.8 min, 3.43 GB | pass |
 | `lh_trk_wr` | 13,618 | +1,571.27 ps | +31.21 ps (BC) | 0 | 19.1 min, 5.41 GB | pass |
+| `lh_trk_predict` | 22,603 | | | 0 after detailed route | about 40 min | stopped at the power-grid check (one 64x20 macro unconnected) |
 
 The other modules of the five large Lhotse-ISAC units and the other units of
 the estimator (`lh_aoa_ctrl`, `lh_aoa_fetch`, `lh_aoa_wr` and both
