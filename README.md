@@ -358,7 +358,7 @@ machine shared with other jobs.
 | `lh_trk_ctrl`, before `ABORT` moved to its setup cycle | 6,295 | +1,468.38 ps | +27.37 ps (BC) | 0 | 12.0 min, 3.45 GB | pass |
 | `lh_trk_ctrl`, with `ABORT` in its setup cycle | 6,294 | +1,401.13 ps | +25.54 ps (BC) | 0 | 8.8 min, 3.43 GB | pass |
 | `lh_trk_wr` | 13,618 | +1,571.27 ps | +31.21 ps (BC) | 0 | 19.1 min, 5.41 GB | pass |
-| `lh_trk_predict` | 22,603 | | | 0 after detailed route | about 40 min | stopped at the power-grid check (one 64x20 macro unconnected) |
+| `lh_trk_predict` | 22,603 | | | 0 after detailed route | 28.3 min to the final report | stopped at the power-grid check (one 64x20 macro unconnected) |
 
 The other modules of the five large Lhotse-ISAC units and the other units of
 the estimator (`lh_aoa_ctrl`, `lh_aoa_fetch`, `lh_aoa_wr` and both
