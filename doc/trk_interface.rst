@@ -473,20 +473,27 @@ follows these steps exactly, so results are compared bit for bit.
 Formats
 ~~~~~~~
 
-=============================  ===========================================
-Quantity                       Stored as
-=============================  ===========================================
-``r``, ``v``, ``r-``           ``sat(., 40)``, 24 fraction bits
-``p_rr``, ``p_vv`` and their   ``satu(., 43)``, 32 fraction bits
-predictions, ``s_rr``,
-``s_vv``
-``p_rv`` and its prediction    ``sat(., 44)``, 32 fraction bits
-``tau``                        signed, 28 fraction bits
-``S^-1`` entries ``i``         ``sat(., 46)``, 32 fraction bits
-gate inverse ``g``             signed 32 bits, 18 fraction bits
-``K`` entries                  ``sat(., 32)``, 24 fraction bits
-``d^2``                        unsigned 16 bits, 8 fraction bits
-=============================  ===========================================
++-------------------------------+---------------------------------------------+
+| Quantity                      | Stored as                                   |
++===============================+=============================================+
+| ``r``, ``v``, ``r-``          | ``sat(., 40)``, 24 fraction bits            |
++-------------------------------+---------------------------------------------+
+| ``p_rr``, ``p_vv`` and their  | ``satu(., 43)``, 32 fraction bits           |
+| predictions, ``s_rr``,        |                                             |
+| ``s_vv``                      |                                             |
++-------------------------------+---------------------------------------------+
+| ``p_rv`` and its prediction   | ``sat(., 44)``, 32 fraction bits            |
++-------------------------------+---------------------------------------------+
+| ``tau``                       | signed, 28 fraction bits                    |
++-------------------------------+---------------------------------------------+
+| ``S^-1`` entries ``i``        | ``sat(., 46)``, 32 fraction bits            |
++-------------------------------+---------------------------------------------+
+| gate inverse ``g``            | signed 32 bits, 18 fraction bits            |
++-------------------------------+---------------------------------------------+
+| ``K`` entries                 | ``sat(., 32)``, 24 fraction bits            |
++-------------------------------+---------------------------------------------+
+| ``d^2``                       | unsigned 16 bits, 8 fraction bits           |
++-------------------------------+---------------------------------------------+
 
 The registers ``R_RANGE``, ``R_VEL``, ``P0_RANGE``, ``P0_VEL`` and ``P_LIMIT``
 have 20 fraction bits, and the covariance 32, so each is taken times 2^12
@@ -604,15 +611,13 @@ the same assignments, births and deletions, a track of up to 2,000 jobs stays
 within these bounds of the fixed-point result after every job, as long as
 nothing saturated:
 
-=============  ===================================================
-Quantity       Bound
-=============  ===================================================
-``r``          2^-12 bin
-``v``          2^-12 unit
-``p_rr``,      2^-16 plus 2^-12 of the double-precision value
-``p_rv``,
-``p_vv``
-=============  ===================================================
+============================  ===================================================
+Quantity                      Bound
+============================  ===================================================
+``r``                         2^-12 bin
+``v``                         2^-12 unit
+``p_rr``, ``p_rv``, ``p_vv``  2^-16 plus 2^-12 of the double-precision value
+============================  ===================================================
 
 Throughput
 ----------
