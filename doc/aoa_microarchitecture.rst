@@ -416,37 +416,41 @@ number comes out. In a proof the watched number is a free constant, so the
 proof holds for every number. In simulation the checker watches the next
 item to go in after each comparison.
 
-=======================  =============================================  ==========================  ==========
-Proof                    Property                                       Size                        Mode
-=======================  =============================================  ==========================  ==========
-``aoa_wr_order``         The n-th result taken from the peak unit       16-entry FIFO cut to 2,     unbounded
-                         leaves as the n-th entry beat, in a burst at   2 bursts outstanding, up
-                         ``RESULT + 64 + 16 n``. No beat leaves before  to 2 entries a job
-                         its result came in, a job that was not
-                         aborted writes every result it was promised,
-                         and the final header counts the entries
-                         written.
-``aoa_fetch_pairing``    The n-th element read is the n-th element      2 reads outstanding,        unbounded,
-                         record. The record leaves only after its read  1-beat entry bursts,        k-induction,
-                         returned, with element number ``n mod 16``,    ``CAP`` 2, ``M`` = 128      depth 8
-                         the read's error flag and the cell that its
-                         entry's Doppler bin selects from the returned
-                         beat. Element reads are single beats, and a
-                         job that was not aborted sends one record per
-                         element read.
-``aoa_ctrl_queue``       The n-th accepted push starts with the job     queue of 2 (as shipped),    unbounded
-                         registers it was pushed with, and every start  pushes counted modulo 4,
-                         is a queued push, so no job is dropped,        one bit of every job field
-                         repeated or reordered. ``PUSH`` is refused
-                         exactly when two jobs were queued in its
-                         setup cycle, and a refused push leaves the
-                         queue as it was.
-``aoa_wr_progress``,     The bounds in the next table                   as above                    unbounded
-``aoa_ctrl_progress``
-``aoa_fetch_progress``   The bounds in the next table                   as above                    unbounded,
-                                                                                                    k-induction,
-                                                                                                    depth 8
-=======================  =============================================  ==========================  ==========
++-------------------------+-----------------------------------------------+----------------------------+--------------+
+| Proof                   | Property                                      | Size                       | Mode         |
++=========================+===============================================+============================+==============+
+| ``aoa_wr_order``        | The n-th result taken from the peak unit      | 16-entry FIFO cut to 2,    | unbounded    |
+|                         | leaves as the n-th entry beat, in a burst at  | 2 bursts outstanding, up   |              |
+|                         | ``RESULT + 64 + 16 n``. No beat leaves before | to 2 entries a job         |              |
+|                         | its result came in, a job that was not        |                            |              |
+|                         | aborted writes every result it was promised,  |                            |              |
+|                         | and the final header counts the entries       |                            |              |
+|                         | written.                                      |                            |              |
++-------------------------+-----------------------------------------------+----------------------------+--------------+
+| ``aoa_fetch_pairing``   | The n-th element read is the n-th element     | 2 reads outstanding,       | unbounded,   |
+|                         | record. The record leaves only after its read | 1-beat entry bursts,       | k-induction, |
+|                         | returned, with element number ``n mod 16``,   | ``CAP`` 2, ``M`` = 128     | depth 8      |
+|                         | the read's error flag and the cell that its   |                            |              |
+|                         | entry's Doppler bin selects from the returned |                            |              |
+|                         | beat. Element reads are single beats, and a   |                            |              |
+|                         | job that was not aborted sends one record per |                            |              |
+|                         | element read.                                 |                            |              |
++-------------------------+-----------------------------------------------+----------------------------+--------------+
+| ``aoa_ctrl_queue``      | The n-th accepted push starts with the job    | queue of 2 (as shipped),   | unbounded    |
+|                         | registers it was pushed with, and every start | pushes counted modulo 4,   |              |
+|                         | is a queued push, so no job is dropped,       | one bit of every job field |              |
+|                         | repeated or reordered. ``PUSH`` is refused    |                            |              |
+|                         | exactly when two jobs were queued in its      |                            |              |
+|                         | setup cycle, and a refused push leaves the    |                            |              |
+|                         | queue as it was.                              |                            |              |
++-------------------------+-----------------------------------------------+----------------------------+--------------+
+| ``aoa_wr_progress``,    | The bounds in the next table                  | as above                   | unbounded    |
+| ``aoa_ctrl_progress``   |                                               |                            |              |
++-------------------------+-----------------------------------------------+----------------------------+--------------+
+| ``aoa_fetch_progress``  | The bounds in the next table                  | as above                   | unbounded,   |
+|                         |                                               |                            | k-induction, |
+|                         |                                               |                            | depth 8      |
++-------------------------+-----------------------------------------------+----------------------------+--------------+
 
 The progress proofs bound each step that the unit takes on its own, counted
 from the cycle in which nothing outside the unit holds it back. A bound of 0
@@ -546,15 +550,14 @@ modulo 16.
 To check that the lemmas do not hide a fault, four faults were planted by
 hand in a scratch copy of the unit, and each made its proof fail:
 
-========================================================  ======================  ====================================
-Fault                                                     Proof                   Failing assertion (induction step)
-========================================================  ======================  ====================================
-record stage stalls while one element waits alone         ``aoa_fetch_progress``  ``ok_record_bound``
-end record waits for ``i_end_ready`` before it is         ``aoa_fetch_progress``  ``ok_end_bound``
-offered
-element reads take their word from ``elem_idx_r``         ``aoa_fetch_pairing``   word lemma
-an entry ends after 15 records                            ``aoa_fetch_pairing``   ``out_idx_r`` and tag lemmas
-========================================================  ======================  ====================================
+=========================================================  ======================  ====================================
+Fault                                                      Proof                   Failing assertion (induction step)
+=========================================================  ======================  ====================================
+record stage stalls while one element waits alone          ``aoa_fetch_progress``  ``ok_record_bound``
+end record waits for ``i_end_ready`` before it is offered  ``aoa_fetch_progress``  ``ok_end_bound``
+element reads take their word from ``elem_idx_r``          ``aoa_fetch_pairing``   word lemma
+an entry ends after 15 records                             ``aoa_fetch_pairing``   ``out_idx_r`` and tag lemmas
+=========================================================  ======================  ====================================
 
 These runs stop in the induction step, because a counterexample from reset
 needs more than 30 cycles (20 header beats come first), which is beyond
