@@ -476,12 +476,12 @@ module lh_ingest
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      edge_sent_r <= 1'b0;
-      start_next_r <= 1'b0;
-      port_armed_r <= 1'b0;
-      port_left_r <= '0;
-      start_seen_r <= 1'b0;
-      start_old_r <= 1'b0;
+      edge_sent_r   <= 1'b0;
+      start_next_r  <= 1'b0;
+      port_armed_r  <= 1'b0;
+      port_left_r   <= '0;
+      start_seen_r  <= 1'b0;
+      start_old_r   <= 1'b0;
       abort_defer_r <= 1'b0;
     end else begin
       if (frame_done || abort_now) edge_sent_r <= 1'b0;

@@ -256,9 +256,9 @@ module lh_ingest_queue
   logic head_data;
   logic head_abort;
 
-  assign head_token  = (cur_r.count != '0);
-  assign head_data   = !head_token && (cur_r.tail == TAIL_DATA);
-  assign head_abort  = !head_token && (cur_r.tail == TAIL_ABORT);
+  assign head_token = (cur_r.count != '0);
+  assign head_data = !head_token && (cur_r.tail == TAIL_DATA);
+  assign head_abort = !head_token && (cur_r.tail == TAIL_ABORT);
 
   assign o_sym_valid = cur_valid_r;
   assign o_busy = delay_busy || open_valid_r || !fifo_empty || cur_valid_r;

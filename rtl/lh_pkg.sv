@@ -127,7 +127,7 @@ package lh_pkg;
 
   // One reference subcarrier as sent by the mapper
   typedef struct packed {
-    logic [SCALE_CODE_W-1:0] code;
+    logic [SCALE_CODE_W-1:0]   code;
     logic signed [LEVEL_W-1:0] q;
     logic signed [LEVEL_W-1:0] i;
   } lh_ref_sc_t;
@@ -381,7 +381,7 @@ package lh_pkg;
     case (flen)
       FLEN_128: return 128;
       FLEN_256: return 256;
-      default: return 512;
+      default:  return 512;
     endcase
   endfunction
 

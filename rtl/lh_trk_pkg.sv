@@ -261,28 +261,28 @@ package lh_trk_pkg;
   // commit. fresh is set when nothing is predicted (first list after reset
   // or clear, or a gap), and gap when the gap deletes every track.
   typedef struct packed {
-    logic                 usable;
-    logic                 input_bad;
-    logic                 order;
-    logic                 stale;
-    logic                 axi_error;
-    logic                 format;
-    logic                 overflow;
-    logic                 aborted;
-    logic                 fresh;
-    logic                 gap;
-    logic [DT_W-1:0]      dt;
-    logic [1:0]           m_shift;
-    logic [COUNT_W-1:0]   entries;
-    logic [COUNT_W-1:0]   skipped;
+    logic               usable;
+    logic               input_bad;
+    logic               order;
+    logic               stale;
+    logic               axi_error;
+    logic               format;
+    logic               overflow;
+    logic               aborted;
+    logic               fresh;
+    logic               gap;
+    logic [DT_W-1:0]    dt;
+    logic [1:0]         m_shift;
+    logic [COUNT_W-1:0] entries;
+    logic [COUNT_W-1:0] skipped;
   } lh_trk_fetch_result_t;
 
   // Measurement RAM word, one per list entry
   typedef struct packed {
-    logic                    valid;
-    logic [ZR_W-1:0]         z_r;
-    logic signed [ZV_W-1:0]  z_v;
-    logic [POWER_W-1:0]      power;
+    logic                   valid;
+    logic [ZR_W-1:0]        z_r;
+    logic signed [ZV_W-1:0] z_v;
+    logic [POWER_W-1:0]     power;
   } lh_trk_meas_t;
 
   // Track table word
