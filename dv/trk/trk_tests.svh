@@ -550,6 +550,70 @@ task automatic test_errors();  /*verilator no_inline_task*/
          ));
 endtask
 
+// An error response on one beat of a header read, for every beat of the
+// first and of the second header read, and on the first and the last entry
+// beat. SLVERR and DECERR alternate.
+task automatic test_error_beats();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  counters_t start;
+  counters_t after;
+
+  u_mem.set_latency(4, 30);
+  build_tracks(model, 8);
+  read_counters(start);
+  for (int k = 0; k < 10; k++) begin
+    job_addr_t a = slot_addr(k % 3);
+    lh_trk_job_in in = target_list(8, 12);
+    lh_trk_job_out out;
+    counters_t prior;
+    logic [1:0] resp = (k % 2 == 0) ? 2'b10 : 2'b11;
+    longint unsigned lo;
+    longint pushed;
+    longint ended;
+    string label;
+
+    if (k < 4) begin
+      label = $sformatf("first header read, beat %0d", k);
+      lo = a.list + 16 * k;
+      in.hdr_read_error = 1'b1;
+    end else if (k < 8) begin
+      label = $sformatf("second header read, beat %0d", k - 4);
+      lo = a.list + 16 * (k - 4);
+      in.hdr2_read_error = 1'b1;
+    end else begin
+      label = (k == 8) ? "first entry beat" : "last entry beat";
+      lo = a.list + HDR_BYTES + ((k == 8) ? 0 : LIST_ENTRY_BYTES * (in.entries.size() - 1));
+      in.entry_read_error = 1'b1;
+    end
+
+    read_counters(prior);
+    load_list(a.list, in);
+    clear_bursts();
+    if (!in.hdr2_read_error) u_mem.add_error_range(lo, lo + 16, resp, 1'b0, 1'b1);
+    write_job_registers(a);
+    push();
+    pushed = cycle;
+    if (in.hdr2_read_error) begin
+      `POLL(reads_done_at(a.list) >= 1)
+      u_mem.add_error_range(lo, lo + 16, resp, 1'b0, 1'b1);
+      if (reads_at(a.list) > 1) fail({label, ": issued before the error range was set"});
+    end
+    wait_irq(label, ended);
+    u_mem.clear_error_ranges();
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    check_job(label, a, in, out, model, prior, clean_run(), (ended > 0) ? ended - pushed : -1);
+    expect_flags(label, out, F_AXI_ERROR | F_HEADERS_ONLY, F_UPDATED | F_INPUT_BAD);
+
+    run_job({label, ", next job"}, slot_addr(3), target_list(8, 2), model, out);
+    expect_flags({label, ", next job"}, out, F_UPDATED, F_ERROR_MASK);
+  end
+  read_counters(after);
+  if (after.axi_errors - start.axi_errors != 32'd10)
+    fail($sformatf("AXI_ERRORS grew by %0d over 10 failed bursts", after.axi_errors - start.axi_errors));
+endtask
+
 // Every list check and malformed entries, each bad list followed by a
 // clean one that must see the table as it was
 task automatic test_input_flags();  /*verilator no_inline_task*/
@@ -1729,6 +1793,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_full_table": test_full_table();
     "trk_list1024": test_list1024();
     "trk_errors": test_errors();
+    "trk_error_beats": test_error_beats();
     "trk_input_flags": test_input_flags();
     "trk_stale": test_stale();
     "trk_order": test_order();
