@@ -796,6 +796,122 @@ task automatic test_order();  /*verilator no_inline_task*/
   expect_flags("interval of one tick", out, F_UPDATED, F_ORDER);
 endtask
 
+// Later time stamps of jobs that end before the commit leave the last time
+// stamp alone. Then the order and the interval as 64-bit values across the
+// word boundary, intervals of 2^28 and 2^32 ticks against the largest
+// GAP_LIMIT, and a GAP_LIMIT of 0.
+task automatic test_order_gap();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_cfg_t cfg = cfg_regs;
+  lh_trk_job_in in;
+  lh_trk_job_out out;
+  longint unsigned committed;
+  longint unsigned high;
+  int live;
+  string names[$] = '{"M 384", "STALE", "entry read error", "ABORT"};
+
+  u_mem.set_latency(10, 40);
+  build_tracks(model, 6);
+  committed = now;
+  now = committed + 4_000_000;
+
+  // Failed jobs at committed + 5 M to 8 M ticks
+  foreach (names[k]) begin
+    job_addr_t a = slot_addr(k % 3);
+    counters_t prior;
+    longint pushed;
+    longint ended;
+    string label = {"later stamp, ", names[k]};
+
+    in = target_list(6, 40);
+    case (names[k])
+      "M 384": in.hdr[LW_M] = 32'd384;
+      "STALE": in.hdr2[LW_FLAGS] = 32'h0;
+      "entry read error": in.entry_read_error = 1'b1;
+      "ABORT": in.abort_before_commit = 1'b1;
+      default: ;
+    endcase
+    if (names[k] != "STALE") in.hdr2 = in.hdr;
+    read_counters(prior);
+    load_list(a.list, in);
+    clear_bursts();
+    if (in.entry_read_error)
+      u_mem.add_error_range(a.list + HDR_BYTES + 48, a.list + HDR_BYTES + 64, 2'b10, 1'b0, 1'b1);
+    write_job_registers(a);
+    push();
+    pushed = cycle;
+    if (names[k] inside {"STALE", "ABORT"}) begin
+      `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+      if (names[k] == "STALE") poke_header(a.list, in.hdr2);
+      else reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+      if (reads_at(a.list) != 1) fail({label, ": second header read before the change"});
+    end
+    wait_irq(label, ended);
+    u_mem.clear_error_ranges();
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    check_job(label, a, in, out, model, prior, clean_run(), (ended > 0) ? ended - pushed : -1);
+    expect_flags(label, out, F_HEADERS_ONLY, F_UPDATED | F_ORDER);
+  end
+
+  now = committed;
+  in  = target_list(6, 2);
+  run_job("stamp between", slot_addr(3), in, model, out);
+  expect_flags("stamp between", out, F_UPDATED, F_ORDER | F_INPUT_BAD | F_GAP);
+  if (out.final_hdr[TW_ASSIGNED] != 6) fail("stamp between: the tracks lost their measurements");
+
+  // High word smaller, low word larger
+  high = now >> 32;
+  in = target_list(6, 2, 512, 0);
+  set_time(in.hdr, ((high - 1) << 32) | 64'hFFFF_FFFF);
+  in.hdr2 = in.hdr;
+  run_job("high word behind", slot_addr(0), in, model, out);
+  expect_flags("high word behind", out, F_ORDER | F_INPUT_BAD | F_HEADERS_ONLY, F_UPDATED);
+
+  // A short interval across the carry into the high word
+  now = ((high << 32) | 64'hFFFF_FF00) - 3_000_000;
+  build_tracks(model, 6, 3);
+  in = target_list(6, 2, 512, 512);
+  if (now >> 32 != high + 1) fail("carry: the stamp did not cross into the high word");
+  run_job("interval across the carry", slot_addr(1), in, model, out);
+  expect_flags("interval across the carry", out, F_UPDATED, F_ORDER | F_GAP);
+  if (out.final_hdr[TW_ASSIGNED] != 6) fail("interval across the carry: tracks lost");
+
+  // Intervals beyond 28 bits against the largest GAP_LIMIT
+  cfg.gap_limit = 28'hFFF_FFFF;
+  write_cfg(cfg);
+  live = model.live_count();
+  in = target_list(6, 0, 512, 64'h1_0000_0064);
+  run_job("interval of 2^32 + 100", slot_addr(2), in, model, out);
+  expect_flags("interval of 2^32 + 100", out, F_UPDATED | F_GAP, F_ORDER);
+  if (out.final_hdr[TW_DELETIONS] != 32'(live))
+    fail($sformatf("interval of 2^32 + 100: not %0d gap deletions", live));
+  build_tracks(model, 6, 2);
+  in = target_list(6, 0, 512, 64'hFFF_FFFF);
+  run_job("interval at the largest GAP_LIMIT", slot_addr(3), in, model, out);
+  expect_flags("interval at the largest GAP_LIMIT", out, F_UPDATED, F_GAP | F_ORDER);
+  if (out.final_hdr[TW_ASSIGNED] != 6 || out.final_hdr[TW_DELETIONS] != 0)
+    fail("interval at the largest GAP_LIMIT: tracks lost");
+  in = target_list(6, 0, 512, 64'h1000_0000);
+  run_job("interval of 2^28", slot_addr(4), in, model, out);
+  expect_flags("interval of 2^28", out, F_UPDATED | F_GAP, F_ORDER);
+  if (out.final_hdr[TW_DELETIONS] != 6) fail("interval of 2^28: not six gap deletions");
+
+  // Every interval is a gap
+  build_tracks(model, 6, 2);
+  cfg.gap_limit = 28'h0;
+  write_cfg(cfg);
+  in = target_list(6, 0, 512, 1);
+  run_job("GAP_LIMIT 0", slot_addr(0), in, model, out);
+  expect_flags("GAP_LIMIT 0", out, F_UPDATED | F_GAP, F_ORDER);
+  if (out.final_hdr[TW_DELETIONS] != 6) fail("GAP_LIMIT 0: not six gap deletions");
+  write_cfg(lh_trk_model::cfg_reset());
+  run_job("after GAP_LIMIT 0", slot_addr(1), target_list(6), model, out);
+  expect_flags("after GAP_LIMIT 0", out, F_UPDATED, F_GAP | F_ORDER);
+  u_mem.set_latency(2, 20);
+endtask
+
 // ABORT in one phase, with two jobs queued behind, then a clean job
 typedef enum {
   AB_HEADER,
@@ -1797,6 +1913,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_input_flags": test_input_flags();
     "trk_stale": test_stale();
     "trk_order": test_order();
+    "trk_order_gap": test_order_gap();
     "trk_abort": test_abort();
     "trk_clear": test_clear();
     "trk_reset": test_reset();
