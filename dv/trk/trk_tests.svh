@@ -1215,6 +1215,165 @@ task automatic test_clear();  /*verilator no_inline_task*/
   build_tracks(model, 5, 1);
 endtask
 
+// Counters and STATUS read back to back while a job runs, before its commit
+// and while its final header waits for its response, a COUNT_CLEAR under
+// that job, and a job that drains its reads after an ABORT
+function automatic void check_busy_steps(string label, apb_op_t ops[$], int first,
+                                         int second);  /*verilator no_inline_task*/
+  longint grown = longint'(ops[second].rdata - ops[first].rdata);
+  longint span = ops[second].setup_cycle - ops[first].setup_cycle;
+  if (grown != span)
+    fail($sformatf("%s: BUSY_CYCLES grew by %0d between reads %0d cycles apart", label, grown, span));
+endfunction
+
+function automatic void check_counts(string label, apb_op_t ops[$], int first,
+                                     counters_t expected);  /*verilator no_inline_task*/
+  logic [31:0] values[5] = '{expected.jobs, expected.births, expected.deletions, expected.refused,
+                             expected.axi_errors};
+  string names[5] = '{"JOBS_DONE", "BIRTHS", "DELETIONS", "REFUSED", "AXI_ERRORS"};
+  foreach (values[i])
+    if (ops[first+i].rdata !== values[i])
+      fail($sformatf("%s: %s reads %0d, expected %0d", label, names[i], ops[first+i].rdata, values[i]));
+endfunction
+
+task automatic test_busy_reads();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_job_in in;
+  lh_trk_job_out out;
+  counters_t prior;
+  counters_t zero = '{default: 0};
+  apb_op_t ops[$];
+  job_addr_t a = slot_addr(0);
+  logic [31:0] flags_before;
+  int unsigned id_before;
+  int live_before;
+  longint pushed;
+  longint ended;
+  burst_t bursts[$];
+  longint unsigned last_read = 0;
+  longint unsigned final_b = 0;
+  logic [11:0] reads[11] = '{
+      REG_STATUS,
+      REG_BUSY_CYCLES,
+      REG_BUSY_CYCLES,
+      REG_JOBS_DONE,
+      REG_BIRTHS,
+      REG_DELETIONS,
+      REG_REFUSED,
+      REG_AXI_ERRORS,
+      REG_LAST_FLAGS,
+      REG_ID_NEXT,
+      REG_BUSY_CYCLES
+  };
+
+  for (int j = 0; j < 3; j++)
+    run_job($sformatf("base job %0d", j), slot_addr(j + 1), target_list(8), model, out);
+  flags_before = out.final_hdr[TW_FLAGS];
+  id_before = model.get_id_next();
+  live_before = model.live_count();
+
+  // Entry phase
+  in = target_list(8, 30);
+  read_counters(prior);
+  load_list(a.list, in);
+  clear_bursts();
+  u_mem.set_latency(80, 80);
+  write_job_registers(a);
+  push();
+  pushed = cycle;
+  `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+  foreach (reads[i]) ops.push_back(apb_op(1'b0, reads[i]));
+  direct_transfers(ops);
+  if (reads_at(a.list) != 1) fail("before the commit: the second header read came first");
+  foreach (ops[i]) if (ops[i].slverr) fail($sformatf("before the commit: read %0d PSLVERR", i));
+  if (ops[0].rdata !== ((32'h1 << STATUS_BUSY) | (32'(live_before) << STATUS_LIVE_LSB)))
+    fail($sformatf("before the commit: STATUS %h with %0d tracks committed", ops[0].rdata, live_before));
+  check_busy_steps("before the commit", ops, 1, 2);
+  check_busy_steps("before the commit", ops, 2, 10);
+  check_counts("before the commit", ops, 3, prior);
+  if (ops[8].rdata !== flags_before)
+    fail($sformatf("before the commit: LAST_FLAGS %h, expected %h", ops[8].rdata, flags_before));
+  if (ops[9].rdata !== 32'(id_before))
+    fail($sformatf("before the commit: ID_NEXT %h, expected %h", ops[9].rdata, id_before));
+
+  // Final header written and its response held, so the commit is over and
+  // the job still runs
+  `POLL(writes_done_at(a.track) >= 1)
+  if (writes_at(a.track) != 1) fail("final header: written before the hold was set");
+  u_mem.add_hold_range(a.track, a.track + 1);
+  `POLL(writes_at(a.track) >= 2)
+  repeat (4) @(posedge clk);
+  model.cfg = cfg_regs;
+  out = new();
+  model.run_job(in, out);
+  if (model.get_id_next() == id_before) fail("final header: the model has no birth");
+  ops.delete();
+  foreach (reads[i]) ops.push_back(apb_op(1'b0, reads[i]));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR));
+  ops.push_back(apb_op(1'b0, REG_BUSY_CYCLES));
+  ops.push_back(apb_op(1'b0, REG_JOBS_DONE));
+  ops.push_back(apb_op(1'b0, REG_BIRTHS));
+  ops.push_back(apb_op(1'b0, REG_BUSY_CYCLES));
+  direct_transfers(ops);
+  if (writes_done_at(a.track) != 1) fail("final header: answered while held");
+  foreach (ops[i]) if (ops[i].slverr) fail($sformatf("final header: transfer %0d PSLVERR", i));
+  if (ops[0].rdata[5:0] !== 6'(32'h1 << STATUS_BUSY))
+    fail($sformatf("final header: STATUS %h while the job waits for its response", ops[0].rdata));
+  check_busy_steps("final header", ops, 1, 2);
+  check_busy_steps("final header", ops, 2, 10);
+  check_counts("final header", ops, 3, prior);
+  if (ops[8].rdata !== flags_before)
+    fail($sformatf("final header: LAST_FLAGS %h, expected %h", ops[8].rdata, flags_before));
+  if (ops[9].rdata !== 32'(model.get_id_next()))
+    fail($sformatf("final header: ID_NEXT %h, expected %h", ops[9].rdata, model.get_id_next()));
+  if (ops[12].rdata > 2)
+    fail($sformatf("after COUNT_CLEAR: BUSY_CYCLES %0d in the next cycle", ops[12].rdata));
+  check_busy_steps("after COUNT_CLEAR", ops, 12, 15);
+  if (ops[13].rdata !== 0 || ops[14].rdata !== 0)
+    fail($sformatf("after COUNT_CLEAR: JOBS_DONE %0d, BIRTHS %0d", ops[13].rdata, ops[14].rdata));
+
+  // The counts of the job land on the cleared counters
+  u_mem.clear_hold_ranges();
+  wait_irq("held job", ended);
+  check_job("held job", a, in, out, model, zero, clean_run());
+
+  // ABORT in the entry phase with reads slow to return
+  a = slot_addr(2);
+  in = target_list(8, 120);
+  in.abort_before_commit = 1'b1;
+  read_counters(prior);
+  load_list(a.list, in);
+  clear_bursts();
+  u_mem.set_latency(40, 400);
+  write_job_registers(a);
+  push();
+  pushed = cycle;
+  `POLL(reads_at(a.list + HDR_BYTES) >= 1 && u_mem.outstanding(0) >= 4)
+  ops.delete();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_ABORT));
+  ops.push_back(apb_op(1'b0, REG_STATUS));
+  direct_transfers(ops);
+  if (u_mem.outstanding(0) == 0) fail("abort drain: no read left outstanding at the STATUS read");
+  if (ops[1].rdata[STATUS_IDLE] || !ops[1].rdata[STATUS_BUSY])
+    fail($sformatf("abort drain: STATUS %h with reads outstanding", ops[1].rdata));
+  wait_irq("abort drain", ended);
+  if (u_mem.outstanding(0) != 0 || u_mem.outstanding(1) != 0)
+    fail("abort drain: o_irq with bursts outstanding");
+  model.cfg = cfg_regs;
+  out = new();
+  model.run_job(in, out);
+  check_job("abort drain", a, in, out, model, prior, clean_run(), (ended > 0) ? ended - pushed : -1);
+  collect(bursts);
+  foreach (bursts[i]) begin
+    if (!bursts[i].write && bursts[i].done_cycle > last_read) last_read = bursts[i].done_cycle;
+    if (bursts[i].write && bursts[i].addr == a.track) final_b = bursts[i].done_cycle;
+  end
+  $display("abort drain: final header answered %0d cycles after the last read",
+           longint'(final_b) - longint'(last_read));
+  u_mem.set_latency(2, 20);
+  run_job("after the drain", slot_addr(3), target_list(8), model, out);
+endtask
+
 // Register values after reset
 task automatic check_reset_values(string label, logic [31:0] gate);  /*verilator no_inline_task*/
   check_reg(REG_ID, ID_VALUE, {label, ": ID"});
@@ -1918,6 +2077,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_clear": test_clear();
     "trk_reset": test_reset();
     "trk_regs": test_regs();
+    "trk_busy_reads": test_busy_reads();
     "trk_tr1_slow": test_tr1();
     "trk_tr2_span": test_tr2();
     "trk_tr3_id_wrap": test_tr3();
