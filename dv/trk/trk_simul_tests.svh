@@ -580,6 +580,176 @@ task automatic test_simul_abort();  /*verilator no_inline_task*/
   default_memory();
 endtask
 
+// Requests that meet a running track clear, and a clear and a push in the
+// first cycle out of reset. Only CLEAR_DONE drives o_irq around each clear,
+// so o_irq low in an access cycle shows that the clear still ran in the
+// setup cycle before it.
+task automatic test_simul_clear();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_job_in in;
+  lh_trk_job_out out;
+  counters_t prior;
+  counters_t after;
+  counters_t zero = '{default: 0};
+  apb_op_t ops[$];
+  job_addr_t a = slot_addr(0);
+  job_addr_t reset_addr = '{list: 0, track: 0};
+  disturb_t d = clean_run();
+  longint at;
+  logic [31:0] value;
+  bit expect_error[5] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
+
+  // ABORT behind the clear
+  build_tracks(model, 6, 3);
+  reg_write(REG_IRQ_ENABLE, IRQ_CLEAR_DONE);
+  read_counters(prior);
+  clear_bursts();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_ABORT));
+  direct_transfers(ops);
+  foreach (ops[i])
+    if (ops[i].slverr || ops[i].waits != 0)
+      fail($sformatf("abort behind the clear: transfer %0d refused or held", i));
+  $display("abort behind the clear: o_irq %b in the ABORT's access cycle", ops[1].irq);
+  wait_irq("abort behind the clear", at, 1000);
+  check_reg(REG_IRQ_STATUS, IRQ_CLEAR_DONE, "abort behind the clear: IRQ_STATUS");
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+  check_reg(REG_STATUS, 32'h1, "abort behind the clear: STATUS");
+  check_reg(REG_ID_NEXT, 32'h1, "abort behind the clear: ID_NEXT");
+  read_counters(after);
+  if (after.jobs != prior.jobs || after.births != prior.births || after.deletions != prior.deletions)
+    fail("abort behind the clear: a job counter moved");
+  if (u_mem.num_bursts() != 0) fail("abort behind the clear: bus traffic");
+  model.track_clear();
+  reg_write(REG_IRQ_ENABLE, IRQ_ALL);
+  in = new_list(seq++, now - 5_000_000);
+  for (int i = 0; i < 6; i++) add_entry(in, 10 + 5 * i, 2 * i, 2000.0);
+  seal(in);
+  run_job("job after the aborted clear", a, in, model, out);
+  expect_flags("job after the aborted clear", out, F_UPDATED, F_ORDER | F_INPUT_BAD);
+  if (out.final_hdr[TW_BIRTHS] != 6 || out.entries.size() != 6)
+    fail("job after the aborted clear: not births alone");
+
+  // A second clear and an ID_NEXT write behind the clear
+  build_tracks(model, 6, 2);
+  for (int k = 0; k < 2; k++) begin
+    string label = (k == 0) ? "clear behind the clear" : "ID_NEXT behind the clear";
+    reg_write(REG_IRQ_ENABLE, IRQ_CLEAR_DONE);
+    ops.delete();
+    ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+    ops.push_back((k == 0) ? apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR) :
+                             apb_op(1'b1, REG_ID_NEXT, 32'h55));
+    direct_transfers(ops);
+    if (ops[0].slverr) fail({label, ": the first clear refused"});
+    if (ops[1].irq === 1'b0 && !ops[1].slverr) fail({label, ": accepted while the clear ran"});
+    $display("%s: o_irq %b, PSLVERR %b", label, ops[1].irq, ops[1].slverr);
+    wait_irq(label, at, 1000);
+    repeat (40) @(posedge clk);
+    check_reg(REG_IRQ_STATUS, IRQ_CLEAR_DONE, {label, ": IRQ_STATUS"});
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    model.track_clear();
+    if (k == 1 && !ops[1].slverr) model.set_id_next(32'h55);
+    check_reg(REG_ID_NEXT, 32'(model.get_id_next()), {label, ": ID_NEXT"});
+    check_reg(REG_STATUS, 32'h1, {label, ": STATUS"});
+    reg_write(REG_IRQ_ENABLE, IRQ_ALL);
+    build_tracks(model, 6, 2);
+  end
+
+  // PUSH behind the clear, then a clear, an ID_NEXT write and an ABORT
+  in = target_list(6, 2);
+  load_list(a.list, in);
+  clear_bursts();
+  u_mem.set_latency(100, 100);
+  write_job_registers(a);
+  read_counters(prior);
+  reg_write(REG_IRQ_ENABLE, IRQ_CLEAR_DONE);
+  ops.delete();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_PUSH));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  ops.push_back(apb_op(1'b1, REG_ID_NEXT, 32'h55));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_ABORT));
+  direct_transfers(ops);
+  foreach (ops[i])
+    if (ops[i].slverr !== expect_error[i] || ops[i].waits != 0)
+      fail($sformatf("push behind the clear: transfer %0d PSLVERR %b after %0d waits", i,
+                     ops[i].slverr, ops[i].waits));
+  wait_idle("push behind the clear");
+  model.track_clear();
+  read_counters(after);
+  reg_read(REG_IRQ_STATUS, value);
+  if (u_mem.num_bursts() == 0) begin
+    $display("push behind the clear: the job was dropped from the queue");
+    if (after.jobs != prior.jobs) fail("push behind the clear: a dropped job counted");
+    if (value != IRQ_CLEAR_DONE) fail($sformatf("push behind the clear: IRQ_STATUS %h", value));
+  end else begin
+    $display("push behind the clear: the job started and was aborted");
+    in.abort_before_open = 1'b1;
+    in.abort_before_commit = 1'b1;
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    d.check_registers = 1'b0;
+    check_job("push behind the clear", a, in, out, model, prior, d);
+    if (after.jobs != prior.jobs + 1) fail("push behind the clear: JOBS_DONE");
+    if (value != (IRQ_CLEAR_DONE | IRQ_JOB_DONE | IRQ_ERROR))
+      fail($sformatf("push behind the clear: IRQ_STATUS %h", value));
+  end
+  check_reg(REG_ID_NEXT, 32'h1, "push behind the clear: ID_NEXT");
+  check_reg(REG_STATUS, 32'h1, "push behind the clear: STATUS");
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+  reg_write(REG_IRQ_ENABLE, IRQ_ALL);
+  u_mem.set_latency(2, 20);
+  run_job("job after the push behind the clear", slot_addr(1), target_list(6), model, out);
+  if (out.final_hdr[TW_BIRTHS] != 6 || out.final_hdr[TW_DELETIONS] != 0)
+    fail("job after the push behind the clear: not births alone");
+
+  // TRACK_CLEAR in the first cycle out of reset. IRQ_ENABLE is 0 then.
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (4) @(posedge clk);
+  ops.delete();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  ops.push_back(apb_op(1'b0, REG_STATUS));
+  direct_transfers(ops, 1'b1);
+  model.reset();
+  cfg_regs = lh_trk_model::cfg_reset();
+  if (ops[0].slverr || ops[0].waits != 0 || ops[1].slverr || ops[1].waits != 0)
+    fail("clear out of reset: refused or held");
+  if (!(ops[1].rdata inside {32'h1 << STATUS_IDLE, 32'h1 << STATUS_CLEARING}))
+    fail($sformatf("clear out of reset: STATUS %h", ops[1].rdata));
+  repeat (40) @(posedge clk);
+  check_reg(REG_IRQ_STATUS, IRQ_CLEAR_DONE, "clear out of reset: IRQ_STATUS");
+  check_reg(REG_STATUS, 32'h1, "clear out of reset: STATUS");
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+
+  // PUSH of the reset job registers in the first cycle out of reset, onto a
+  // list at address 0 that fails its checks, so the track list headers at 0
+  // are written after the only read
+  in = new_list(seq++, now, 384);
+  seal(in);
+  load_list(0, in);
+  clear_bursts();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (4) @(posedge clk);
+  ops.delete();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_PUSH));
+  ops.push_back(apb_op(1'b0, REG_STATUS));
+  direct_transfers(ops, 1'b1);
+  model.reset();
+  if (ops[0].slverr || ops[0].waits != 0) fail("push out of reset: refused or held");
+  if (ops[1].rdata[STATUS_IDLE] || (!ops[1].rdata[STATUS_BUSY] && ops[1].rdata[5:4] != 2'd1))
+    fail($sformatf("push out of reset: STATUS %h after the push", ops[1].rdata));
+  reg_write(REG_IRQ_ENABLE, IRQ_ALL);
+  wait_irq("push out of reset", at);
+  model.cfg = cfg_regs;
+  out = new();
+  model.run_job(in, out);
+  check_job("push out of reset", reset_addr, in, out, model, zero, clean_run());
+  expect_flags("push out of reset", out, F_INPUT_BAD | F_HEADERS_ONLY, F_UPDATED);
+endtask
+
 // i_test_en high: the same jobs, an abort, an idle stretch and a track clear
 // as with it low, each against the model
 task automatic test_en_pass(bit enable, output handshake_t log[$],
