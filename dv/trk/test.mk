@@ -14,7 +14,8 @@ tb_trk_SRC := -f rtl/lh_trk.f rtl/lh_pkg.sv dv/models/lh_trk_dv_pkg.sv dv/models
 TRK_TESTS := trk_scene trk_full_table trk_list1024 trk_errors trk_input_flags trk_stale trk_order trk_abort \
   trk_clear trk_reset trk_regs trk_tr1_slow trk_tr2_span trk_tr3_id_wrap trk_tr4_clutter trk_tr5_gap \
   trk_sat_limits trk_simul_irq trk_simul_start trk_simul_abort trk_test_en trk_reset_apb \
-  trk_error_beats trk_order_gap trk_busy_reads trk_simul_clear
+  trk_error_beats trk_order_gap trk_busy_reads trk_simul_clear \
+  trk_simul_idle
 TESTS += $(TRK_TESTS)
 $(foreach t,$(TRK_TESTS),$(eval $(t)_TOP := tb_trk)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
 

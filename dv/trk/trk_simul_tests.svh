@@ -7,6 +7,7 @@ localparam int SWEEP_LATENCY = 12;
 localparam longint unsigned SWEEP_TIME = 64'd7_000_000_000;
 localparam logic [31:0] SWEEP_TRACK_CFG = 32'h0000_0522;
 localparam logic [23:0] SWEEP_P0_RANGE = 24'h02_0000;
+localparam logic [31:0] SWEEP_ID_NEXT = 32'h0000_1234;
 
 typedef enum {
   SW_PUSH_FULL,
@@ -17,7 +18,10 @@ typedef enum {
   SW_ABORT_END,
   SW_CFG_START,
   SW_ABORT_COMMIT,
-  SW_ABORT_FINAL
+  SW_ABORT_FINAL,
+  SW_STATUS_END,
+  SW_CLEAR_END,
+  SW_ID_NEXT_END
 } sweep_kind_e;
 
 // Port events of one run, as edges after the release of reset, 0 when unseen
@@ -194,6 +198,10 @@ function automatic int required(sweep_kind_e kind, longint setup,
       if (setup < p.final_aw) return 0;
       if (setup > p.final_aw) return 1;
     end
+    SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END: begin
+      if (setup <= p.final_b) return 0;
+      if (setup > p.irq) return 1;
+    end
     default: ;
   endcase
   return -1;
@@ -206,6 +214,9 @@ function automatic apb_op_t swept_access(sweep_kind_e kind);  /*verilator no_inl
     SW_COUNT_READ: return apb_op(1'b0, REG_JOBS_DONE);
     SW_COUNT_CLEAR: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR);
     SW_CFG_START: return apb_op(1'b1, REG_P0_RANGE, 32'(SWEEP_P0_RANGE));
+    SW_STATUS_END: return apb_op(1'b0, REG_STATUS);
+    SW_CLEAR_END: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR);
+    SW_ID_NEXT_END: return apb_op(1'b1, REG_ID_NEXT, SWEEP_ID_NEXT);
     default: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_ABORT);
   endcase
 endfunction
@@ -429,6 +440,29 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
                        TRACK_ENTRY_BEATS * outs[1].entries.size()));
       if (ran(jobs[2])) fail($sformatf("%s: the queued job ran", label));
     end
+    SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END: begin
+      outs[1] = model_job(model, lists[1]);
+      check_job({label, ": job"}, jobs[1], lists[1], outs[1], model, prior, d);
+      if (kind == SW_STATUS_END) begin
+        outcome = op.rdata[STATUS_IDLE];
+        if (op.slverr) fail($sformatf("%s: PSLVERR", label));
+        if (outcome == 1 && op.rdata != (32'h1 | (32'(model.live_count()) << STATUS_LIVE_LSB)))
+          fail($sformatf("%s: STATUS %h idle", label, op.rdata));
+        if (outcome == 0 && op.rdata[5:0] != 6'(32'h1 << STATUS_BUSY))
+          fail($sformatf("%s: STATUS %h not idle", label, op.rdata));
+      end else begin
+        outcome = op.slverr ? 0 : 1;
+        if (outcome == 1 && kind == SW_CLEAR_END) model.track_clear();
+        if (outcome == 1 && kind == SW_ID_NEXT_END) model.set_id_next(SWEEP_ID_NEXT);
+      end
+      check_reg(REG_IRQ_STATUS,
+                IRQ_JOB_DONE | ((kind == SW_CLEAR_END && outcome == 1) ? IRQ_CLEAR_DONE : 32'h0),
+                {label, ": IRQ_STATUS"});
+      check_reg(REG_STATUS, 32'h1 | (32'(model.live_count()) << STATUS_LIVE_LSB), {label, ": STATUS"});
+      check_reg(REG_ID_NEXT, 32'(model.get_id_next()), {label, ": ID_NEXT"});
+      if (after.jobs != prior.jobs + 1 || after.births != prior.births + outs[1].final_hdr[TW_BIRTHS])
+        fail($sformatf("%s: counters %0d %0d", label, after.jobs, after.births));
+    end
     default: ;
   endcase
 
@@ -449,6 +483,9 @@ function automatic string sweep_name(sweep_kind_e kind);  /*verilator no_inline_
     SW_ABORT_END: return "abort_end";
     SW_CFG_START: return "cfg_start";
     SW_ABORT_COMMIT: return "abort_commit";
+    SW_STATUS_END: return "status_end";
+    SW_CLEAR_END: return "clear_end";
+    SW_ID_NEXT_END: return "id_next_end";
     default: return "abort_final_header";
   endcase
 endfunction
@@ -481,7 +518,7 @@ task automatic sweep(sweep_kind_e kind, output int boundary);  /*verilator no_in
       lo = -5;
       hi = 4;
     end
-    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR: begin
+    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR, SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END: begin
       lo = -3;
       hi = int'(p.irq - p.final_b) + 3;
     end
@@ -577,6 +614,23 @@ task automatic test_simul_abort();  /*verilator no_inline_task*/
   sweep_memory();
   sweep(SW_ABORT_COMMIT, commit);
   sweep(SW_ABORT_FINAL, final_header);
+  default_memory();
+endtask
+
+// IDLE read, TRACK_CLEAR and an ID_NEXT write around the end of the only
+// job are all judged by STATUS.IDLE in their setup cycle, so they change
+// outcome at the same cycle
+task automatic test_simul_idle();  /*verilator no_inline_task*/
+  int status;
+  int clear;
+  int id_next;
+  sweep_memory();
+  sweep(SW_STATUS_END, status);
+  sweep(SW_CLEAR_END, clear);
+  sweep(SW_ID_NEXT_END, id_next);
+  if (clear != status || id_next != status)
+    fail($sformatf("IDLE read boundary at %0d, TRACK_CLEAR at %0d, ID_NEXT at %0d", status, clear,
+                   id_next));
   default_memory();
 endtask
 
