@@ -634,6 +634,41 @@ task automatic test_simul_idle();  /*verilator no_inline_task*/
   default_memory();
 endtask
 
+// ABORT at every cycle from the return of the second header read until
+// the commit, through the starts of prediction and association. Each run
+// must stop before the commit until the first that reaches it, and every
+// later one must commit.
+task automatic test_simul_abort_phases();  /*verilator no_inline_task*/
+  sweep_events_t p;
+  sweep_events_t ev;
+  int outcome;
+  int runs = 0;
+  int committed = 0;
+  int first_commit = 0;
+  sweep_memory();
+  sweep_run(SW_ABORT_COMMIT, 1'b1, 0, p, p, outcome);
+  $display("%s probe: %s", "SW_ABORT_COMMIT", events_text(p));
+  if (p.second_r == 0 || p.entry_aw == 0) begin
+    fail("abort phases: the probe run missed an event");
+    return;
+  end
+  for (int offset = int'(p.second_r - p.entry_aw) - 2; offset <= 3 && committed < 4; offset++) begin
+    sweep_run(SW_ABORT_COMMIT, 1'b0, offset, p, ev, outcome);
+    runs++;
+    if (outcome == 1) begin
+      if (committed == 0) first_commit = offset;
+      committed++;
+    end else if (committed > 0) begin
+      fail($sformatf("abort phases: abort at %0d stopped before the commit, one at %0d did not",
+                     offset, first_commit));
+    end
+  end
+  if (committed == 0) fail("abort phases: no abort reached the commit");
+  $display("MEASURE trk_sweep_abort_phases %0d runs, first commit at %0d after the first entry AW",
+           runs, first_commit);
+  default_memory();
+endtask
+
 // Requests that meet a running track clear, and a clear and a push in the
 // first cycle out of reset. Only CLEAR_DONE drives o_irq around each clear,
 // so o_irq low in an access cycle shows that the clear still ran in the
