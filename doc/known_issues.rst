@@ -248,8 +248,10 @@ Kalman tracker
 * An ``ABORT`` in the cycle a job starts or ends may now meet the start or
   finish pulse at the units, and the assertion that kept them apart is gone.
   The sweeps pass through both cycles and the writer and association proofs
-  allow the abort in those cycles, but no test puts an abort in the cycle of
-  a prediction or association start, where those units drop the start. A
-  review run of the unit testbenches with that change passed. Two of the
+  allow the abort in those cycles. ``trk_simul_abort_phases`` puts an abort
+  in every cycle from the return of the second header read to the commit,
+  which holds the prediction and association starts, where those units drop
+  the start, and every run ends with the model's result. A review run of the
+  unit testbenches with that change passed. Two of the
   control unit's abort assertions (``a_abort_while_running``,
   ``a_abort_held``) now restate how the pulse is made and check little.
