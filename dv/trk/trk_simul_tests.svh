@@ -7,6 +7,7 @@ localparam int SWEEP_LATENCY = 12;
 localparam longint unsigned SWEEP_TIME = 64'd7_000_000_000;
 localparam logic [31:0] SWEEP_TRACK_CFG = 32'h0000_0522;
 localparam logic [23:0] SWEEP_P0_RANGE = 24'h02_0000;
+localparam logic [31:0] SWEEP_ID_NEXT = 32'h0000_1234;
 
 typedef enum {
   SW_PUSH_FULL,
@@ -17,7 +18,10 @@ typedef enum {
   SW_ABORT_END,
   SW_CFG_START,
   SW_ABORT_COMMIT,
-  SW_ABORT_FINAL
+  SW_ABORT_FINAL,
+  SW_STATUS_END,
+  SW_CLEAR_END,
+  SW_ID_NEXT_END
 } sweep_kind_e;
 
 // Port events of one run, as edges after the release of reset, 0 when unseen
@@ -194,6 +198,10 @@ function automatic int required(sweep_kind_e kind, longint setup,
       if (setup < p.final_aw) return 0;
       if (setup > p.final_aw) return 1;
     end
+    SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END: begin
+      if (setup <= p.final_b) return 0;
+      if (setup > p.irq) return 1;
+    end
     default: ;
   endcase
   return -1;
@@ -206,6 +214,9 @@ function automatic apb_op_t swept_access(sweep_kind_e kind);  /*verilator no_inl
     SW_COUNT_READ: return apb_op(1'b0, REG_JOBS_DONE);
     SW_COUNT_CLEAR: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR);
     SW_CFG_START: return apb_op(1'b1, REG_P0_RANGE, 32'(SWEEP_P0_RANGE));
+    SW_STATUS_END: return apb_op(1'b0, REG_STATUS);
+    SW_CLEAR_END: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR);
+    SW_ID_NEXT_END: return apb_op(1'b1, REG_ID_NEXT, SWEEP_ID_NEXT);
     default: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_ABORT);
   endcase
 endfunction
@@ -429,6 +440,29 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
                        TRACK_ENTRY_BEATS * outs[1].entries.size()));
       if (ran(jobs[2])) fail($sformatf("%s: the queued job ran", label));
     end
+    SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END: begin
+      outs[1] = model_job(model, lists[1]);
+      check_job({label, ": job"}, jobs[1], lists[1], outs[1], model, prior, d);
+      if (kind == SW_STATUS_END) begin
+        outcome = op.rdata[STATUS_IDLE];
+        if (op.slverr) fail($sformatf("%s: PSLVERR", label));
+        if (outcome == 1 && op.rdata != (32'h1 | (32'(model.live_count()) << STATUS_LIVE_LSB)))
+          fail($sformatf("%s: STATUS %h idle", label, op.rdata));
+        if (outcome == 0 && op.rdata[5:0] != 6'(32'h1 << STATUS_BUSY))
+          fail($sformatf("%s: STATUS %h not idle", label, op.rdata));
+      end else begin
+        outcome = op.slverr ? 0 : 1;
+        if (outcome == 1 && kind == SW_CLEAR_END) model.track_clear();
+        if (outcome == 1 && kind == SW_ID_NEXT_END) model.set_id_next(SWEEP_ID_NEXT);
+      end
+      check_reg(REG_IRQ_STATUS,
+                IRQ_JOB_DONE | ((kind == SW_CLEAR_END && outcome == 1) ? IRQ_CLEAR_DONE : 32'h0),
+                {label, ": IRQ_STATUS"});
+      check_reg(REG_STATUS, 32'h1 | (32'(model.live_count()) << STATUS_LIVE_LSB), {label, ": STATUS"});
+      check_reg(REG_ID_NEXT, 32'(model.get_id_next()), {label, ": ID_NEXT"});
+      if (after.jobs != prior.jobs + 1 || after.births != prior.births + outs[1].final_hdr[TW_BIRTHS])
+        fail($sformatf("%s: counters %0d %0d", label, after.jobs, after.births));
+    end
     default: ;
   endcase
 
@@ -449,6 +483,9 @@ function automatic string sweep_name(sweep_kind_e kind);  /*verilator no_inline_
     SW_ABORT_END: return "abort_end";
     SW_CFG_START: return "cfg_start";
     SW_ABORT_COMMIT: return "abort_commit";
+    SW_STATUS_END: return "status_end";
+    SW_CLEAR_END: return "clear_end";
+    SW_ID_NEXT_END: return "id_next_end";
     default: return "abort_final_header";
   endcase
 endfunction
@@ -481,7 +518,7 @@ task automatic sweep(sweep_kind_e kind, output int boundary);  /*verilator no_in
       lo = -5;
       hi = 4;
     end
-    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR: begin
+    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR, SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END: begin
       lo = -3;
       hi = int'(p.irq - p.final_b) + 3;
     end
@@ -578,6 +615,228 @@ task automatic test_simul_abort();  /*verilator no_inline_task*/
   sweep(SW_ABORT_COMMIT, commit);
   sweep(SW_ABORT_FINAL, final_header);
   default_memory();
+endtask
+
+// IDLE read, TRACK_CLEAR and an ID_NEXT write around the end of the only
+// job are all judged by STATUS.IDLE in their setup cycle, so they change
+// outcome at the same cycle
+task automatic test_simul_idle();  /*verilator no_inline_task*/
+  int status;
+  int clear;
+  int id_next;
+  sweep_memory();
+  sweep(SW_STATUS_END, status);
+  sweep(SW_CLEAR_END, clear);
+  sweep(SW_ID_NEXT_END, id_next);
+  if (clear != status || id_next != status)
+    fail($sformatf("IDLE read boundary at %0d, TRACK_CLEAR at %0d, ID_NEXT at %0d", status, clear,
+                   id_next));
+  default_memory();
+endtask
+
+// ABORT at every cycle from the return of the second header read until
+// the commit, through the starts of prediction and association. Each run
+// must stop before the commit until the first that reaches it, and every
+// later one must commit.
+task automatic test_simul_abort_phases();  /*verilator no_inline_task*/
+  sweep_events_t p;
+  sweep_events_t ev;
+  int outcome;
+  int runs = 0;
+  int committed = 0;
+  int first_commit = 0;
+  sweep_memory();
+  sweep_run(SW_ABORT_COMMIT, 1'b1, 0, p, p, outcome);
+  $display("%s probe: %s", "SW_ABORT_COMMIT", events_text(p));
+  if (p.second_r == 0 || p.entry_aw == 0) begin
+    fail("abort phases: the probe run missed an event");
+    return;
+  end
+  for (int offset = int'(p.second_r - p.entry_aw) - 2; offset <= 3 && committed < 4; offset++) begin
+    sweep_run(SW_ABORT_COMMIT, 1'b0, offset, p, ev, outcome);
+    runs++;
+    if (outcome == 1) begin
+      if (committed == 0) first_commit = offset;
+      committed++;
+    end else if (committed > 0) begin
+      fail($sformatf("abort phases: abort at %0d stopped before the commit, one at %0d did not",
+                     offset, first_commit));
+    end
+  end
+  if (committed == 0) fail("abort phases: no abort reached the commit");
+  $display("MEASURE trk_sweep_abort_phases %0d runs, first commit at %0d after the first entry AW",
+           runs, first_commit);
+  default_memory();
+endtask
+
+// Requests that meet a running track clear, and a clear and a push in the
+// first cycle out of reset. Only CLEAR_DONE drives o_irq around each clear,
+// so o_irq low in an access cycle shows that the clear still ran in the
+// setup cycle before it.
+task automatic test_simul_clear();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_job_in in;
+  lh_trk_job_out out;
+  counters_t prior;
+  counters_t after;
+  counters_t zero = '{default: 0};
+  apb_op_t ops[$];
+  job_addr_t a = slot_addr(0);
+  job_addr_t reset_addr = '{list: 0, track: 0};
+  disturb_t d = clean_run();
+  longint at;
+  logic [31:0] value;
+  bit expect_error[5] = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b0};
+
+  // ABORT behind the clear
+  build_tracks(model, 6, 3);
+  reg_write(REG_IRQ_ENABLE, IRQ_CLEAR_DONE);
+  read_counters(prior);
+  clear_bursts();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_ABORT));
+  direct_transfers(ops);
+  foreach (ops[i])
+    if (ops[i].slverr || ops[i].waits != 0)
+      fail($sformatf("abort behind the clear: transfer %0d refused or held", i));
+  $display("abort behind the clear: o_irq %b in the ABORT's access cycle", ops[1].irq);
+  wait_irq("abort behind the clear", at, 1000);
+  check_reg(REG_IRQ_STATUS, IRQ_CLEAR_DONE, "abort behind the clear: IRQ_STATUS");
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+  check_reg(REG_STATUS, 32'h1, "abort behind the clear: STATUS");
+  check_reg(REG_ID_NEXT, 32'h1, "abort behind the clear: ID_NEXT");
+  read_counters(after);
+  if (after.jobs != prior.jobs || after.births != prior.births || after.deletions != prior.deletions)
+    fail("abort behind the clear: a job counter moved");
+  if (u_mem.num_bursts() != 0) fail("abort behind the clear: bus traffic");
+  model.track_clear();
+  reg_write(REG_IRQ_ENABLE, IRQ_ALL);
+  in = new_list(seq++, now - 5_000_000);
+  for (int i = 0; i < 6; i++) add_entry(in, 10 + 5 * i, 2 * i, 2000.0);
+  seal(in);
+  run_job("job after the aborted clear", a, in, model, out);
+  expect_flags("job after the aborted clear", out, F_UPDATED, F_ORDER | F_INPUT_BAD);
+  if (out.final_hdr[TW_BIRTHS] != 6 || out.entries.size() != 6)
+    fail("job after the aborted clear: not births alone");
+
+  // A second clear and an ID_NEXT write behind the clear
+  build_tracks(model, 6, 2);
+  for (int k = 0; k < 2; k++) begin
+    string label = (k == 0) ? "clear behind the clear" : "ID_NEXT behind the clear";
+    reg_write(REG_IRQ_ENABLE, IRQ_CLEAR_DONE);
+    ops.delete();
+    ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+    ops.push_back((k == 0) ? apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR) :
+                             apb_op(1'b1, REG_ID_NEXT, 32'h55));
+    direct_transfers(ops);
+    if (ops[0].slverr) fail({label, ": the first clear refused"});
+    if (ops[1].irq === 1'b0 && !ops[1].slverr) fail({label, ": accepted while the clear ran"});
+    $display("%s: o_irq %b, PSLVERR %b", label, ops[1].irq, ops[1].slverr);
+    wait_irq(label, at, 1000);
+    repeat (40) @(posedge clk);
+    check_reg(REG_IRQ_STATUS, IRQ_CLEAR_DONE, {label, ": IRQ_STATUS"});
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    model.track_clear();
+    if (k == 1 && !ops[1].slverr) model.set_id_next(32'h55);
+    check_reg(REG_ID_NEXT, 32'(model.get_id_next()), {label, ": ID_NEXT"});
+    check_reg(REG_STATUS, 32'h1, {label, ": STATUS"});
+    reg_write(REG_IRQ_ENABLE, IRQ_ALL);
+    build_tracks(model, 6, 2);
+  end
+
+  // PUSH behind the clear, then a clear, an ID_NEXT write and an ABORT
+  in = target_list(6, 2);
+  load_list(a.list, in);
+  clear_bursts();
+  u_mem.set_latency(100, 100);
+  write_job_registers(a);
+  read_counters(prior);
+  reg_write(REG_IRQ_ENABLE, IRQ_CLEAR_DONE);
+  ops.delete();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_PUSH));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  ops.push_back(apb_op(1'b1, REG_ID_NEXT, 32'h55));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_ABORT));
+  direct_transfers(ops);
+  foreach (ops[i])
+    if (ops[i].slverr !== expect_error[i] || ops[i].waits != 0)
+      fail($sformatf("push behind the clear: transfer %0d PSLVERR %b after %0d waits", i,
+                     ops[i].slverr, ops[i].waits));
+  wait_idle("push behind the clear");
+  model.track_clear();
+  read_counters(after);
+  reg_read(REG_IRQ_STATUS, value);
+  if (u_mem.num_bursts() == 0) begin
+    $display("push behind the clear: the job was dropped from the queue");
+    if (after.jobs != prior.jobs) fail("push behind the clear: a dropped job counted");
+    if (value != IRQ_CLEAR_DONE) fail($sformatf("push behind the clear: IRQ_STATUS %h", value));
+  end else begin
+    $display("push behind the clear: the job started and was aborted");
+    in.abort_before_open = 1'b1;
+    in.abort_before_commit = 1'b1;
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    d.check_registers = 1'b0;
+    check_job("push behind the clear", a, in, out, model, prior, d);
+    if (after.jobs != prior.jobs + 1) fail("push behind the clear: JOBS_DONE");
+    if (value != (IRQ_CLEAR_DONE | IRQ_JOB_DONE | IRQ_ERROR))
+      fail($sformatf("push behind the clear: IRQ_STATUS %h", value));
+  end
+  check_reg(REG_ID_NEXT, 32'h1, "push behind the clear: ID_NEXT");
+  check_reg(REG_STATUS, 32'h1, "push behind the clear: STATUS");
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+  reg_write(REG_IRQ_ENABLE, IRQ_ALL);
+  u_mem.set_latency(2, 20);
+  run_job("job after the push behind the clear", slot_addr(1), target_list(6), model, out);
+  if (out.final_hdr[TW_BIRTHS] != 6 || out.final_hdr[TW_DELETIONS] != 0)
+    fail("job after the push behind the clear: not births alone");
+
+  // TRACK_CLEAR in the first cycle out of reset. IRQ_ENABLE is 0 then.
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (4) @(posedge clk);
+  ops.delete();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  ops.push_back(apb_op(1'b0, REG_STATUS));
+  direct_transfers(ops, 1'b1);
+  model.reset();
+  cfg_regs = lh_trk_model::cfg_reset();
+  if (ops[0].slverr || ops[0].waits != 0 || ops[1].slverr || ops[1].waits != 0)
+    fail("clear out of reset: refused or held");
+  if (!(ops[1].rdata inside {32'h1 << STATUS_IDLE, 32'h1 << STATUS_CLEARING}))
+    fail($sformatf("clear out of reset: STATUS %h", ops[1].rdata));
+  repeat (40) @(posedge clk);
+  check_reg(REG_IRQ_STATUS, IRQ_CLEAR_DONE, "clear out of reset: IRQ_STATUS");
+  check_reg(REG_STATUS, 32'h1, "clear out of reset: STATUS");
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+
+  // PUSH of the reset job registers in the first cycle out of reset, onto a
+  // list at address 0 that fails its checks, so the track list headers at 0
+  // are written after the only read
+  in = new_list(seq++, now, 384);
+  seal(in);
+  load_list(0, in);
+  clear_bursts();
+  @(posedge clk);
+  rst_n <= 1'b0;
+  repeat (4) @(posedge clk);
+  ops.delete();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_PUSH));
+  ops.push_back(apb_op(1'b0, REG_STATUS));
+  direct_transfers(ops, 1'b1);
+  model.reset();
+  if (ops[0].slverr || ops[0].waits != 0) fail("push out of reset: refused or held");
+  if (ops[1].rdata[STATUS_IDLE] || (!ops[1].rdata[STATUS_BUSY] && ops[1].rdata[5:4] != 2'd1))
+    fail($sformatf("push out of reset: STATUS %h after the push", ops[1].rdata));
+  reg_write(REG_IRQ_ENABLE, IRQ_ALL);
+  wait_irq("push out of reset", at);
+  model.cfg = cfg_regs;
+  out = new();
+  model.run_job(in, out);
+  check_job("push out of reset", reset_addr, in, out, model, zero, clean_run());
+  expect_flags("push out of reset", out, F_INPUT_BAD | F_HEADERS_ONLY, F_UPDATED);
 endtask
 
 // i_test_en high: the same jobs, an abort, an idle stretch and a track clear

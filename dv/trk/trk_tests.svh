@@ -550,6 +550,70 @@ task automatic test_errors();  /*verilator no_inline_task*/
          ));
 endtask
 
+// An error response on one beat of a header read, for every beat of the
+// first and of the second header read, and on the first and the last entry
+// beat. SLVERR and DECERR alternate.
+task automatic test_error_beats();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  counters_t start;
+  counters_t after;
+
+  u_mem.set_latency(4, 30);
+  build_tracks(model, 8);
+  read_counters(start);
+  for (int k = 0; k < 10; k++) begin
+    job_addr_t a = slot_addr(k % 3);
+    lh_trk_job_in in = target_list(8, 12);
+    lh_trk_job_out out;
+    counters_t prior;
+    logic [1:0] resp = (k % 2 == 0) ? 2'b10 : 2'b11;
+    longint unsigned lo;
+    longint pushed;
+    longint ended;
+    string label;
+
+    if (k < 4) begin
+      label = $sformatf("first header read, beat %0d", k);
+      lo = a.list + 16 * k;
+      in.hdr_read_error = 1'b1;
+    end else if (k < 8) begin
+      label = $sformatf("second header read, beat %0d", k - 4);
+      lo = a.list + 16 * (k - 4);
+      in.hdr2_read_error = 1'b1;
+    end else begin
+      label = (k == 8) ? "first entry beat" : "last entry beat";
+      lo = a.list + HDR_BYTES + ((k == 8) ? 0 : LIST_ENTRY_BYTES * (in.entries.size() - 1));
+      in.entry_read_error = 1'b1;
+    end
+
+    read_counters(prior);
+    load_list(a.list, in);
+    clear_bursts();
+    if (!in.hdr2_read_error) u_mem.add_error_range(lo, lo + 16, resp, 1'b0, 1'b1);
+    write_job_registers(a);
+    push();
+    pushed = cycle;
+    if (in.hdr2_read_error) begin
+      `POLL(reads_done_at(a.list) >= 1)
+      u_mem.add_error_range(lo, lo + 16, resp, 1'b0, 1'b1);
+      if (reads_at(a.list) > 1) fail({label, ": issued before the error range was set"});
+    end
+    wait_irq(label, ended);
+    u_mem.clear_error_ranges();
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    check_job(label, a, in, out, model, prior, clean_run(), (ended > 0) ? ended - pushed : -1);
+    expect_flags(label, out, F_AXI_ERROR | F_HEADERS_ONLY, F_UPDATED | F_INPUT_BAD);
+
+    run_job({label, ", next job"}, slot_addr(3), target_list(8, 2), model, out);
+    expect_flags({label, ", next job"}, out, F_UPDATED, F_ERROR_MASK);
+  end
+  read_counters(after);
+  if (after.axi_errors - start.axi_errors != 32'd10)
+    fail($sformatf("AXI_ERRORS grew by %0d over 10 failed bursts", after.axi_errors - start.axi_errors));
+endtask
+
 // Every list check and malformed entries, each bad list followed by a
 // clean one that must see the table as it was
 task automatic test_input_flags();  /*verilator no_inline_task*/
@@ -730,6 +794,122 @@ task automatic test_order();  /*verilator no_inline_task*/
   in = target_list(6, 1, 512, 1);
   run_job("interval of one tick", slot_addr(4), in, model, out);
   expect_flags("interval of one tick", out, F_UPDATED, F_ORDER);
+endtask
+
+// Later time stamps of jobs that end before the commit leave the last time
+// stamp alone. Then the order and the interval as 64-bit values across the
+// word boundary, intervals of 2^28 and 2^32 ticks against the largest
+// GAP_LIMIT, and a GAP_LIMIT of 0.
+task automatic test_order_gap();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_cfg_t cfg = cfg_regs;
+  lh_trk_job_in in;
+  lh_trk_job_out out;
+  longint unsigned committed;
+  longint unsigned high;
+  int live;
+  string names[$] = '{"M 384", "STALE", "entry read error", "ABORT"};
+
+  u_mem.set_latency(10, 40);
+  build_tracks(model, 6);
+  committed = now;
+  now = committed + 4_000_000;
+
+  // Failed jobs at committed + 5 M to 8 M ticks
+  foreach (names[k]) begin
+    job_addr_t a = slot_addr(k % 3);
+    counters_t prior;
+    longint pushed;
+    longint ended;
+    string label = {"later stamp, ", names[k]};
+
+    in = target_list(6, 40);
+    case (names[k])
+      "M 384": in.hdr[LW_M] = 32'd384;
+      "STALE": in.hdr2[LW_FLAGS] = 32'h0;
+      "entry read error": in.entry_read_error = 1'b1;
+      "ABORT": in.abort_before_commit = 1'b1;
+      default: ;
+    endcase
+    if (names[k] != "STALE") in.hdr2 = in.hdr;
+    read_counters(prior);
+    load_list(a.list, in);
+    clear_bursts();
+    if (in.entry_read_error)
+      u_mem.add_error_range(a.list + HDR_BYTES + 48, a.list + HDR_BYTES + 64, 2'b10, 1'b0, 1'b1);
+    write_job_registers(a);
+    push();
+    pushed = cycle;
+    if (names[k] inside {"STALE", "ABORT"}) begin
+      `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+      if (names[k] == "STALE") poke_header(a.list, in.hdr2);
+      else reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+      if (reads_at(a.list) != 1) fail({label, ": second header read before the change"});
+    end
+    wait_irq(label, ended);
+    u_mem.clear_error_ranges();
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    check_job(label, a, in, out, model, prior, clean_run(), (ended > 0) ? ended - pushed : -1);
+    expect_flags(label, out, F_HEADERS_ONLY, F_UPDATED | F_ORDER);
+  end
+
+  now = committed;
+  in  = target_list(6, 2);
+  run_job("stamp between", slot_addr(3), in, model, out);
+  expect_flags("stamp between", out, F_UPDATED, F_ORDER | F_INPUT_BAD | F_GAP);
+  if (out.final_hdr[TW_ASSIGNED] != 6) fail("stamp between: the tracks lost their measurements");
+
+  // High word smaller, low word larger
+  high = now >> 32;
+  in = target_list(6, 2, 512, 0);
+  set_time(in.hdr, ((high - 1) << 32) | 64'hFFFF_FFFF);
+  in.hdr2 = in.hdr;
+  run_job("high word behind", slot_addr(0), in, model, out);
+  expect_flags("high word behind", out, F_ORDER | F_INPUT_BAD | F_HEADERS_ONLY, F_UPDATED);
+
+  // A short interval across the carry into the high word
+  now = ((high << 32) | 64'hFFFF_FF00) - 3_000_000;
+  build_tracks(model, 6, 3);
+  in = target_list(6, 2, 512, 512);
+  if (now >> 32 != high + 1) fail("carry: the stamp did not cross into the high word");
+  run_job("interval across the carry", slot_addr(1), in, model, out);
+  expect_flags("interval across the carry", out, F_UPDATED, F_ORDER | F_GAP);
+  if (out.final_hdr[TW_ASSIGNED] != 6) fail("interval across the carry: tracks lost");
+
+  // Intervals beyond 28 bits against the largest GAP_LIMIT
+  cfg.gap_limit = 28'hFFF_FFFF;
+  write_cfg(cfg);
+  live = model.live_count();
+  in = target_list(6, 0, 512, 64'h1_0000_0064);
+  run_job("interval of 2^32 + 100", slot_addr(2), in, model, out);
+  expect_flags("interval of 2^32 + 100", out, F_UPDATED | F_GAP, F_ORDER);
+  if (out.final_hdr[TW_DELETIONS] != 32'(live))
+    fail($sformatf("interval of 2^32 + 100: not %0d gap deletions", live));
+  build_tracks(model, 6, 2);
+  in = target_list(6, 0, 512, 64'hFFF_FFFF);
+  run_job("interval at the largest GAP_LIMIT", slot_addr(3), in, model, out);
+  expect_flags("interval at the largest GAP_LIMIT", out, F_UPDATED, F_GAP | F_ORDER);
+  if (out.final_hdr[TW_ASSIGNED] != 6 || out.final_hdr[TW_DELETIONS] != 0)
+    fail("interval at the largest GAP_LIMIT: tracks lost");
+  in = target_list(6, 0, 512, 64'h1000_0000);
+  run_job("interval of 2^28", slot_addr(4), in, model, out);
+  expect_flags("interval of 2^28", out, F_UPDATED | F_GAP, F_ORDER);
+  if (out.final_hdr[TW_DELETIONS] != 6) fail("interval of 2^28: not six gap deletions");
+
+  // Every interval is a gap
+  build_tracks(model, 6, 2);
+  cfg.gap_limit = 28'h0;
+  write_cfg(cfg);
+  in = target_list(6, 0, 512, 1);
+  run_job("GAP_LIMIT 0", slot_addr(0), in, model, out);
+  expect_flags("GAP_LIMIT 0", out, F_UPDATED | F_GAP, F_ORDER);
+  if (out.final_hdr[TW_DELETIONS] != 6) fail("GAP_LIMIT 0: not six gap deletions");
+  write_cfg(lh_trk_model::cfg_reset());
+  run_job("after GAP_LIMIT 0", slot_addr(1), target_list(6), model, out);
+  expect_flags("after GAP_LIMIT 0", out, F_UPDATED, F_GAP | F_ORDER);
+  u_mem.set_latency(2, 20);
 endtask
 
 // ABORT in one phase, with two jobs queued behind, then a clean job
@@ -1033,6 +1213,165 @@ task automatic test_clear();  /*verilator no_inline_task*/
   if (out.final_hdr[TW_BIRTHS] != 5 || out.final_hdr[TW_DELETIONS] != 0)
     fail("push during the clear: the job did not start on an empty table");
   build_tracks(model, 5, 1);
+endtask
+
+// Counters and STATUS read back to back while a job runs, before its commit
+// and while its final header waits for its response, a COUNT_CLEAR under
+// that job, and a job that drains its reads after an ABORT
+function automatic void check_busy_steps(string label, apb_op_t ops[$], int first,
+                                         int second);  /*verilator no_inline_task*/
+  longint grown = longint'(ops[second].rdata - ops[first].rdata);
+  longint span = ops[second].setup_cycle - ops[first].setup_cycle;
+  if (grown != span)
+    fail($sformatf("%s: BUSY_CYCLES grew by %0d between reads %0d cycles apart", label, grown, span));
+endfunction
+
+function automatic void check_counts(string label, apb_op_t ops[$], int first,
+                                     counters_t expected);  /*verilator no_inline_task*/
+  logic [31:0] values[5] = '{expected.jobs, expected.births, expected.deletions, expected.refused,
+                             expected.axi_errors};
+  string names[5] = '{"JOBS_DONE", "BIRTHS", "DELETIONS", "REFUSED", "AXI_ERRORS"};
+  foreach (values[i])
+    if (ops[first+i].rdata !== values[i])
+      fail($sformatf("%s: %s reads %0d, expected %0d", label, names[i], ops[first+i].rdata, values[i]));
+endfunction
+
+task automatic test_busy_reads();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_job_in in;
+  lh_trk_job_out out;
+  counters_t prior;
+  counters_t zero = '{default: 0};
+  apb_op_t ops[$];
+  job_addr_t a = slot_addr(0);
+  logic [31:0] flags_before;
+  int unsigned id_before;
+  int live_before;
+  longint pushed;
+  longint ended;
+  burst_t bursts[$];
+  longint unsigned last_read = 0;
+  longint unsigned final_b = 0;
+  logic [11:0] reads[11] = '{
+      REG_STATUS,
+      REG_BUSY_CYCLES,
+      REG_BUSY_CYCLES,
+      REG_JOBS_DONE,
+      REG_BIRTHS,
+      REG_DELETIONS,
+      REG_REFUSED,
+      REG_AXI_ERRORS,
+      REG_LAST_FLAGS,
+      REG_ID_NEXT,
+      REG_BUSY_CYCLES
+  };
+
+  for (int j = 0; j < 3; j++)
+    run_job($sformatf("base job %0d", j), slot_addr(j + 1), target_list(8), model, out);
+  flags_before = out.final_hdr[TW_FLAGS];
+  id_before = model.get_id_next();
+  live_before = model.live_count();
+
+  // Entry phase
+  in = target_list(8, 30);
+  read_counters(prior);
+  load_list(a.list, in);
+  clear_bursts();
+  u_mem.set_latency(80, 80);
+  write_job_registers(a);
+  push();
+  pushed = cycle;
+  `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+  foreach (reads[i]) ops.push_back(apb_op(1'b0, reads[i]));
+  direct_transfers(ops);
+  if (reads_at(a.list) != 1) fail("before the commit: the second header read came first");
+  foreach (ops[i]) if (ops[i].slverr) fail($sformatf("before the commit: read %0d PSLVERR", i));
+  if (ops[0].rdata !== ((32'h1 << STATUS_BUSY) | (32'(live_before) << STATUS_LIVE_LSB)))
+    fail($sformatf("before the commit: STATUS %h with %0d tracks committed", ops[0].rdata, live_before));
+  check_busy_steps("before the commit", ops, 1, 2);
+  check_busy_steps("before the commit", ops, 2, 10);
+  check_counts("before the commit", ops, 3, prior);
+  if (ops[8].rdata !== flags_before)
+    fail($sformatf("before the commit: LAST_FLAGS %h, expected %h", ops[8].rdata, flags_before));
+  if (ops[9].rdata !== 32'(id_before))
+    fail($sformatf("before the commit: ID_NEXT %h, expected %h", ops[9].rdata, id_before));
+
+  // Final header written and its response held, so the commit is over and
+  // the job still runs
+  `POLL(writes_done_at(a.track) >= 1)
+  if (writes_at(a.track) != 1) fail("final header: written before the hold was set");
+  u_mem.add_hold_range(a.track, a.track + 1);
+  `POLL(writes_at(a.track) >= 2)
+  repeat (4) @(posedge clk);
+  model.cfg = cfg_regs;
+  out = new();
+  model.run_job(in, out);
+  if (model.get_id_next() == id_before) fail("final header: the model has no birth");
+  ops.delete();
+  foreach (reads[i]) ops.push_back(apb_op(1'b0, reads[i]));
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR));
+  ops.push_back(apb_op(1'b0, REG_BUSY_CYCLES));
+  ops.push_back(apb_op(1'b0, REG_JOBS_DONE));
+  ops.push_back(apb_op(1'b0, REG_BIRTHS));
+  ops.push_back(apb_op(1'b0, REG_BUSY_CYCLES));
+  direct_transfers(ops);
+  if (writes_done_at(a.track) != 1) fail("final header: answered while held");
+  foreach (ops[i]) if (ops[i].slverr) fail($sformatf("final header: transfer %0d PSLVERR", i));
+  if (ops[0].rdata[5:0] !== 6'(32'h1 << STATUS_BUSY))
+    fail($sformatf("final header: STATUS %h while the job waits for its response", ops[0].rdata));
+  check_busy_steps("final header", ops, 1, 2);
+  check_busy_steps("final header", ops, 2, 10);
+  check_counts("final header", ops, 3, prior);
+  if (ops[8].rdata !== flags_before)
+    fail($sformatf("final header: LAST_FLAGS %h, expected %h", ops[8].rdata, flags_before));
+  if (ops[9].rdata !== 32'(model.get_id_next()))
+    fail($sformatf("final header: ID_NEXT %h, expected %h", ops[9].rdata, model.get_id_next()));
+  if (ops[12].rdata > 2)
+    fail($sformatf("after COUNT_CLEAR: BUSY_CYCLES %0d in the next cycle", ops[12].rdata));
+  check_busy_steps("after COUNT_CLEAR", ops, 12, 15);
+  if (ops[13].rdata !== 0 || ops[14].rdata !== 0)
+    fail($sformatf("after COUNT_CLEAR: JOBS_DONE %0d, BIRTHS %0d", ops[13].rdata, ops[14].rdata));
+
+  // The counts of the job land on the cleared counters
+  u_mem.clear_hold_ranges();
+  wait_irq("held job", ended);
+  check_job("held job", a, in, out, model, zero, clean_run());
+
+  // ABORT in the entry phase with reads slow to return
+  a = slot_addr(2);
+  in = target_list(8, 120);
+  in.abort_before_commit = 1'b1;
+  read_counters(prior);
+  load_list(a.list, in);
+  clear_bursts();
+  u_mem.set_latency(40, 400);
+  write_job_registers(a);
+  push();
+  pushed = cycle;
+  `POLL(reads_at(a.list + HDR_BYTES) >= 1 && u_mem.outstanding(0) >= 4)
+  ops.delete();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_ABORT));
+  ops.push_back(apb_op(1'b0, REG_STATUS));
+  direct_transfers(ops);
+  if (u_mem.outstanding(0) == 0) fail("abort drain: no read left outstanding at the STATUS read");
+  if (ops[1].rdata[STATUS_IDLE] || !ops[1].rdata[STATUS_BUSY])
+    fail($sformatf("abort drain: STATUS %h with reads outstanding", ops[1].rdata));
+  wait_irq("abort drain", ended);
+  if (u_mem.outstanding(0) != 0 || u_mem.outstanding(1) != 0)
+    fail("abort drain: o_irq with bursts outstanding");
+  model.cfg = cfg_regs;
+  out = new();
+  model.run_job(in, out);
+  check_job("abort drain", a, in, out, model, prior, clean_run(), (ended > 0) ? ended - pushed : -1);
+  collect(bursts);
+  foreach (bursts[i]) begin
+    if (!bursts[i].write && bursts[i].done_cycle > last_read) last_read = bursts[i].done_cycle;
+    if (bursts[i].write && bursts[i].addr == a.track) final_b = bursts[i].done_cycle;
+  end
+  $display("abort drain: final header answered %0d cycles after the last read",
+           longint'(final_b) - longint'(last_read));
+  u_mem.set_latency(2, 20);
+  run_job("after the drain", slot_addr(3), target_list(8), model, out);
 endtask
 
 // Register values after reset
@@ -1729,13 +2068,16 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_full_table": test_full_table();
     "trk_list1024": test_list1024();
     "trk_errors": test_errors();
+    "trk_error_beats": test_error_beats();
     "trk_input_flags": test_input_flags();
     "trk_stale": test_stale();
     "trk_order": test_order();
+    "trk_order_gap": test_order_gap();
     "trk_abort": test_abort();
     "trk_clear": test_clear();
     "trk_reset": test_reset();
     "trk_regs": test_regs();
+    "trk_busy_reads": test_busy_reads();
     "trk_tr1_slow": test_tr1();
     "trk_tr2_span": test_tr2();
     "trk_tr3_id_wrap": test_tr3();
@@ -1745,6 +2087,9 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_simul_irq": test_simul_irq();
     "trk_simul_start": test_simul_start();
     "trk_simul_abort": test_simul_abort();
+    "trk_simul_clear": test_simul_clear();
+    "trk_simul_idle": test_simul_idle();
+    "trk_simul_abort_phases": test_simul_abort_phases();
     "trk_test_en": test_test_en();
     "trk_reset_apb": test_reset_apb();
     default: fail({"unknown test ", name});
