@@ -175,7 +175,7 @@ and software uses `sw/lh_trk_regs.h`.
 | Slow targets at `M` = 128, 256 and 512 for 2,000 jobs at the reset registers | no miss | no miss | `make run-trk_tr1_slow` |
 | Model against a double-precision Kalman filter on the model's own assignments | within the accuracy table of the specification | met on 45,048 track states of three scenes (the model's scene, one of 2,000 jobs and one of 300 jobs with `M` stepping through 512, 128 and 256): largest error 0.010 of its bound for `r`, 0.031 for `v`, 0.002 for `p_rr`, 0.001 for `p_rv` and 0.016 for `p_vv` | `make run-trk_model_accuracy` |
 | Mutation rows M072 to M101, drawn across the tracker's units with the same script | each killed, proved equivalent with eqy or one of at most two waivers | 28 killed (M073, M074 and M088 by the test they moved to), M079 and M093 waived | `make mutants MUTANTS="M072 ... M101"` |
-| Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,734 of 2,754 (99.3%), branches 1,912 of 1,927 (99.2%), 63 of 63 points | `make coverage` |
+| Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,734 of 2,754 (99.3%), branches 1,912 of 1,927 (99.2%), 63 of 63 points | `make coverage` (in the last `.ci/run`) |
 
 The chain test runs Lhotse-ISAC on the three-target scene at 20 dB SNR for
 16 frames of 128 symbols with the detector on. The targets move at -160,
@@ -228,7 +228,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC, the estimator and the tracker) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
-| `make pnr` | layout of the units within 40,000 cells, or of any module of either block with its parameters (`LH_UNIT="<module>[:P=V,...] ..."`), then `syn/pnr_check.py` on the flow's reports, by hand (30 minutes to over two hours a unit) |
+| `make pnr` | layout of the units within 40,000 cells, or of any module of any block with its parameters (`LH_UNIT="<module>[:P=V,...] ..."`), then `syn/pnr_check.py` on the flow's reports, by hand (9 minutes to nearly three hours a unit so far) |
 | `make chain-trk` | the chain test of Lhotse-ISAC feeding the tracker on moving targets, outside CI (about 8 CPU-minutes with the build) |
 | `make chain-aoa` | the chain test of four Lhotse-ISAC blocks feeding the estimator, outside CI (about 22 CPU-minutes, nearly all of it the build) |
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and one top-level test on the netlist in Verilator (`GATE_TOP=lh_aoa` or `lh_trk` for the other blocks), by hand |
@@ -277,6 +277,10 @@ block floating point cells (12-bit I and Q, 8-bit exponent). Every header
 (map, channel map and list) carries the frame's 64-bit time stamp from
 `i_time`. The channel map is built only with `MAP_EXPORT_EN`.
 
+The memory load follows from the cell format, as the specification states it
+(Lhotse-ISAC interface specification, Channel map region). It is not a
+measured figure.
+
 | Memory load of the channel map | Value |
 | --- | --- |
 | Peak, while the Doppler engine runs | 0.25 beat per clock, 1.2 GB/s at 307.2 MHz (four times the map) |
@@ -295,16 +299,16 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests, all three blocks | every test passes | 277 of 277 in the last `.ci/run` | `make test` |
-| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,251 of 4,251 (100.0%), branches 2,492 of 2,496 (99.8%); the estimator lines 2,028 of 2,036 (99.6%), branches 1,516 of 1,524 (99.5%); the tracker lines 2,734 of 2,754 (99.3%), branches 1,912 of 1,927 (99.2%); the shared files 89 of 89 and 40 of 40 | `make coverage` (in CI as `make coverage-report` after `make test`) |
+| Unit and top-level tests, all three blocks | every test passes | 277 of 277 in the last `.ci/run`. The suite now has 283 tests, and the six tracker tests added since (`trk_error_beats`, `trk_order_gap`, `trk_busy_reads`, `trk_simul_clear`, `trk_simul_idle`, `trk_simul_abort_phases`) were not in that run | `make test` |
+| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,251 of 4,251 (100.0%), branches 2,492 of 2,496 (99.8%); the estimator lines 2,028 of 2,036 (99.6%), branches 1,516 of 1,524 (99.5%); the tracker lines 2,734 of 2,754 (99.3%), branches 1,912 of 1,927 (99.2%); the shared files 89 of 89 and 40 of 40, in the last `.ci/run` | `make coverage` (in CI as `make coverage-report` after `make test`) |
 | Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the tracker's test plan | every point hit | 63 of 63 | `make coverage` |
 | Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 30 of 30: 22 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
-| Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` |
+| Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,504.0 ps, 666,578 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
 | Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 15 of 16 finished runs pass, among them `lh_ctrl` and `lh_trk_wr` on the release RTL, `lh_trk_fetch` on the grid of `syn/pdn.tcl`, `lh_aoa_snap` (before its idle output), `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, and the first run of `lh_trk_fetch` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
-| Netlist from X through reset | every control output known | pass on that netlist, 36 output checks and 10 register reads | `make gate-reset` |
+| Netlist from X through reset | every control output known | pass on the netlist of the release RTL, 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
 | One estimator test on its netlist | `aoa_errors` passes | pass on the netlist of the release RTL | `make gate-test GATE_TOP=lh_aoa` |
@@ -368,4 +372,6 @@ machine shared with other jobs.
 
 The other modules of the five large Lhotse-ISAC units and the other units of
 the estimator (`lh_aoa_ctrl`, `lh_aoa_fetch`, `lh_aoa_wr` and both
-`lh_aoa_dot` instances) have not been laid out.
+`lh_aoa_dot` instances) have not been laid out, nor have the modules of the
+tracker's association and update units (`lh_trk_gate`, `lh_trk_birth` and
+`lh_trk_kalman`).
