@@ -128,17 +128,19 @@ stage were made before it was set.
 Units
 -----
 
-Cells after synthesis, from the flow's ``synth`` target run with the same
-``syn/config.mk`` and ``LH_UNIT`` set to the unit (for the two units laid
-out, ``make pnr`` gave the same counts):
+Cells after synthesis, from the flow's ``synth`` target run by hand with the
+same ``syn/config.mk`` and ``LH_UNIT`` set to the unit, on the RTL before the
+channel map and the time stamp. For ``lh_axi_mst`` and ``lh_mapx``, ``make
+pnr`` gave the same counts:
 
 ==============  ==========  ====================================================
 Unit            Cells       Layout
 ==============  ==========  ====================================================
 ``lh_axi_mst``  3,357       laid out
 ``lh_mapx``     5,908       laid out, again with macro buffers (10,562)
-``lh_ctrl``     18,495      laid out, again on the release RTL (21,712)
-``lh_ingest``   24,115      within the limit, not yet laid out
+``lh_ctrl``     18,495      laid out at 19,476 with the deferred enable, again
+                            on the release RTL (21,712)
+``lh_ingest``   24,115      within the limit, two layouts stopped unfinished
 ``lh_ctdma``    56,428      over the limit
 ``lh_refdiv``   89,052      over the limit
 ``lh_cfar``     112,111     over the limit
@@ -152,14 +154,15 @@ synthesis, so the units over the limit are laid out one module further down.
 ``LH_UNIT`` takes any module of the design, with parameter overrides after a
 colon, so one instance of each distinct module and parameter set can be laid
 out on its own (``make pnr LH_UNIT=lh_fft_rotator:SPAN=256,SPATIAL=0``). With
-``PNR_STOP=synth`` the run stops after synthesis and prints the cell count.
+``PNR_STOP=synth`` the run stops after synthesis and prints the cell count,
+which is how the modules below were sized.
 
 =========================================  ==========  ======================
 Module and parameters                      Cells       Layout
 =========================================  ==========  ======================
 ``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      laid out, passed
 ``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, passed
-``lh_refdiv_lane``                         19,098      laid out
+``lh_refdiv_lane``                         19,098      laid out, passed
 =========================================  ==========  ======================
 
 The other modules of the five large units have not been sized yet.
