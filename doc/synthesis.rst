@@ -286,7 +286,7 @@ flops, most of them in its 25-cell window, the row taps, the rank network
 and the threshold pipelines. The column "before" is the first run of the
 default build. The column "now" is the run on the RTL in which the RAM users
 keep their read data in flops of their own (649 flops, see
-microarchitecture.rst, RAMs) and the reference store frees the slots of
+Microarchitecture, RAMs) and the reference store frees the slots of
 dropped symbols (DR20). The deferred ``ENABLE`` of control (DR25) came after
 this run.
 
@@ -388,14 +388,15 @@ Azimuth stage folded
 ~~~~~~~~~~~~~~~~~~~~
 
 The azimuth stage of the beamformer now issues one complex term a clock
-instead of a whole output of four terms, so it keeps the 256-clock entry time
-with 4 multipliers instead of 16 (aoa_datapath.rst, Beamformer). The runs
-below were made on the same day, with ``SYNTH_CORES=4``. The one before the
-fold ran the flow's synthesis and the timing script directly, because
-``make synth`` now stops at its memory check on that RTL: the azimuth
-buffer ``u_beam.b1_r`` was one flop array of 5,120 bits. The fold keeps the
-buffer in two flop banks of 2,560 bits, one per half. The run after the fold
-came before the peak unit took its binary32 converter from ``lh_float``.
+instead of a whole output of four terms, so it keeps the 256-clock entry
+time with 4 multipliers instead of 16 (Angle-of-arrival estimator datapath,
+Beamformer). The runs below were made on the same day, with
+``SYNTH_CORES=4``. The one before the fold ran the flow's synthesis and the
+timing script directly, because ``make synth`` now stops at its memory check
+on that RTL: the azimuth buffer ``u_beam.b1_r`` was one flop array of 5,120
+bits. The fold keeps the buffer in two flop banks of 2,560 bits, one per
+half. The run after the fold is ``make synth SYNTH_TOP=lh_aoa``, and it came
+before the peak unit took its binary32 converter from ``lh_float``.
 
 ===================================  ==============  ==============
 Quantity                             Before          After
@@ -507,14 +508,15 @@ gate and update, each of which leaves more than a third of the period. One
 endpoint is unconstrained (``u_wr.bready_r``), whose input depends only on
 reset. The tracker is above 40,000 cells, so it is laid out unit by unit.
 
-A second run followed when ``ABORT`` moved to its setup cycle, which makes a
-path from the APB inputs through control's decode into the issue logic of
-fetch and the writer. It gave 166,265 cells, 19,028 flip-flops and
-26,927 um², and no negative slack. Its worst endpoint is now
-``u_wr.next_addr_r`` at +914.6 ps, from ``i_apb_paddr`` through the abort
-decode and the writer's burst planning into the 40-bit address add, which
-includes the 651 ps input delay of the SDC. The multipliers follow at
-+1,211.8 ps (``u_predict``) and above, and the ICG enable has +2,511.1 ps.
+A second run of ``make synth SYNTH_TOP=lh_trk`` followed when ``ABORT``
+moved to its setup cycle, which makes a path from the APB inputs through
+control's decode into the issue logic of fetch and the writer. It gave
+166,265 cells, 19,028 flip-flops and 26,927 um², and no negative slack. Its
+worst endpoint is now ``u_wr.next_addr_r`` at +914.6 ps, from
+``i_apb_paddr`` through the abort decode and the writer's burst planning
+into the 40-bit address add, which includes the 651 ps input delay of the
+SDC. The multipliers follow at +1,211.8 ps (``u_predict``) and above, and
+the ICG enable has +2,511.1 ps.
 
 The release RTL widens the datapath (covariance with 32 fraction bits, a
 46-bit inverse for the update, range and velocity with 24 fraction bits).
@@ -734,7 +736,7 @@ macro area (75,549 um² in all). The map export has grown from 944 flops to
 flop arrays, and it was the second largest unit.
 
 The reorder buffers have since moved onto four register-file macros
-(``fakeregfile_128x64``, microarchitecture.rst, Map export).
+(``fakeregfile_128x64``, Microarchitecture, Channel map).
 ``make synth SYNTH_TOP=lh_mapx`` on the unit alone, on the same day:
 
 ===================================  ==============  ==============
@@ -835,8 +837,9 @@ Target                                Step                        Time          
                                       3 jobs
 ``make gate-test GATE_TOP=lh_aoa``    ``aoa_errors``, 41,800      46 s          0.1 GB       pass
                                       clocks
-``GATE_TEST=aoa_scene``               ``aoa_scene``, 109,700      2 min 24 s    0.1 GB       pass
-                                      clocks, NumPy check
+``make gate-test GATE_TOP=lh_aoa``    ``GATE_TEST=aoa_scene``,    2 min 24 s    0.1 GB       pass
+                                      109,700 clocks, NumPy
+                                      check
 ====================================  ==========================  ============  ===========  ========
 
 On the tracker's netlist after the WLAST change (166,265 cells), with the
@@ -855,16 +858,16 @@ Target                                Step                        Time          
 ====================================  ==========================  ============  ===========  ========
 
 On the first netlist ``trk_reset`` and ``trk_scene`` (500 jobs) also passed
-as gate-level tests. The gate builds of the estimator and the tracker leave
-out the cover module and the bound properties, which reach inside the block,
-as the Lhotse-ISAC build does.
+as gate-level tests (``make gate-test GATE_TOP=lh_trk`` with
+``GATE_TEST=trk_reset`` and ``GATE_TEST=trk_scene``). The gate builds of the
+estimator and the tracker leave out the cover module and the bound
+properties, which reach inside the block, as the Lhotse-ISAC build does.
 
 The estimator's reset test also passes with a reset of four cycles
-(``GATE_RESET_CYCLES=4``). The whole estimator build never held more than
-2.2 GB at once. Its
-flattened netlist is 31 MB of Verilog and its C++ 90 MB. The netlist runs
-at about 0.75 ms of CPU a clock, and ``aoa_scene`` passes its NumPy check
-on it as well.
+(``make gate-reset GATE_TOP=lh_aoa GATE_RESET_CYCLES=4``). The whole
+estimator build never held more than 2.2 GB at once. Its flattened netlist
+is 31 MB of Verilog and its C++ 90 MB. The netlist runs at about 0.75 ms of
+CPU a clock, and ``aoa_scene`` passes its NumPy check on it as well.
 
 For Lhotse-ISAC the runs below used the netlist of the units table above
 (815,735 cells, synthesized with ``SYNTH_KEEP_UNITS=1``).
