@@ -36,7 +36,7 @@ Not yet run or not met
   Verilator was stopped by the run's memory watch after 9 minutes at
   10.0 GB, the limit set to keep the shared machine usable, before any C++
   was written. No gate-level run of Lhotse-ISAC has finished after three
-  attempts (synthesis.rst, Gate-level simulation).
+  attempts (Synthesis, Gate-level simulation).
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
   burst. An APB access in that cycle is tested (``aoa_reset``).
@@ -66,11 +66,11 @@ Not yet run or not met
   The RTL only asserts that it does not happen.
 
 
-* The last ``.ci/run`` took 254.6 CPU-minutes, measured while a synthesis
-  and a gate-level build shared the machine. At that figure a 2-core machine
-  needs about 127 minutes, above the two-hour limit. Part of the figure is
-  the load of the shared machine, which we could not separate out in the
-  same run.
+* The last ``.ci/run`` (``make ci``) took 254.6 CPU-minutes, measured while
+  a synthesis and a gate-level build shared the machine. At that figure a
+  2-core machine needs about 127 minutes, above the two-hour limit. Part of
+  the figure is the load of the shared machine, which we could not separate
+  out in the same run.
 
 Open points
 -----------
@@ -235,10 +235,10 @@ Kalman tracker
   seed and one scene. The Lhotse-ISAC specification does not say whether a
   positive velocity bin is closing or opening, so the sign of ``TAU_SCALE``
   follows the radio model, in which a positive bin is a closing target.
-* ``trk_list1024`` takes 57,185 clocks with two association rounds. The
-  three-round worst case of 64 tracks on one spot is measured on the
-  association unit alone (97,354 clocks in ``trk_assoc_full``), not in a
-  whole job at the top level.
+* ``make run-trk_list1024`` takes 57,185 clocks with two association
+  rounds. The three-round worst case of 64 tracks on one spot is measured on
+  the association unit alone (97,354 clocks in ``make run-trk_assoc_full``),
+  not in a whole job at the top level.
 * The sweeps of the simultaneous requests (``trk_simul_*``) use one memory
   timing and one small table, and they find each boundary at the ports.
   ``i_test_en`` is checked only by results (``trk_test_en``), because the
