@@ -167,8 +167,9 @@ Each unit was synthesized alone with the OpenROAD flow scripts and the
 repository's ``syn/config.mk`` (``LH_UNIT`` set to the unit and the file
 list replaced by the seven datapath files), up to the floorplan. The timing
 below is at the slow corner before placement, with ideal clocks, against the
-3.255 ns clock. No placed or routed figures exist yet, and no make target runs
-this.
+3.255 ns clock. These runs were made by hand, before ``make synth`` took a
+``SYNTH_TOP``. The layouts of the units, with their cell counts from ``make pnr
+PNR_STOP=synth``, are in the Layout document (section Estimator).
 
 ================  =======  ==========  ===========  ====================================
 Unit              Cells    Area (um2)  Worst slack  Worst path
