@@ -377,7 +377,7 @@ next row, so the two buffers keep up whenever the memory takes a beat per
 clock. The unit tests measured 1,048,576 values of a
 512-symbol frame pair taken in 1,049,468 clocks with a fast memory
 (``make run-mapx_chan_m512``), and the same on the register file models
-(``mapx_chan_m512_macros``).
+(``make run-mapx_chan_m512_macros``).
 
 Detector
 --------
