@@ -368,7 +368,8 @@ Unit                                      Cells   Layout
 ========================================  ======  =========================
 ``lh_aoa_ctrl``                           11,482  not yet laid out
 ``lh_aoa_fetch``                          18,732  not yet laid out
-``lh_aoa_snap``                           17,786  laid out, passed
+``lh_aoa_snap``                           17,786  laid out, passed, again on the
+                                                  release RTL (17,580)
 ``lh_aoa_beam``                           92,169  over the limit
 ``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``   30,376  not yet laid out
 ``lh_aoa_dot:IN_W=20,OUT_W=22,TAG_W=68``  33,591  not yet laid out
@@ -425,6 +426,14 @@ Its worst setup path is the calibration product, from ``s2_re_r`` to
 register ``tag_r``. Clock tree synthesis and global route found no hold
 violation with the 10 ps margin. The detailed router took 78 of the 163
 minutes and cleared 3,405 violations in four iterations.
+
+That run was made before the unit reported its idle state to control. Laid
+out again on the release RTL (``make pnr LH_UNIT=lh_aoa_snap``, 17,580 cells
+after synthesis, 19,101 after layout), the snapshot unit passes every check:
++1,657.95 ps setup at WC on the same calibration product (``s2_cal_r`` to
+``s3_ir_r``), +24.94 ps hold at BC from ``i_rst_n`` to ``s3_valid_r``, no DRC
+violation, 42.4% utilization, 21.8 minutes at 7.28 GB on an otherwise quiet
+machine.
 
 Tracker
 -------
