@@ -121,9 +121,9 @@ global route, on parasitics estimated from the global route. With the flow's
 default margin of zero the repair stopped exactly at zero, and the extraction
 after detailed route then left 17 endpoints of the delay-feedback stage up
 to 1.57 ps short at BC. ``HOLD_SLACK_MARGIN = 10`` (ps) in ``syn/config.mk``
-makes both repairs aim 10 ps above zero. The runs of ``lh_axi_mst``,
-``lh_mapx``, ``lh_ctrl``, ``lh_refdiv_lane`` and the first run of that
-stage were made before it was set.
+makes both repairs aim 10 ps above zero. The runs of ``lh_axi_mst`` and
+``lh_refdiv_lane``, the first runs of ``lh_mapx`` and ``lh_ctrl`` and the
+first run of that stage were made before it was set.
 
 Units
 -----
@@ -220,7 +220,7 @@ stopped in detailed route, in the first iteration at 80% with 3,052
 violations left, after 95 minutes of detailed route at up to 12.6 GB.
 
 The map export was laid out again after its reorder buffers moved to
-register-file macros (microarchitecture.rst, Map export). It passes every
+register-file macros (Microarchitecture, Channel map). It passes every
 check in its first run on that RTL:
 
 =================================  ==========================
