@@ -2841,6 +2841,7 @@ module tb_isac #(
   `include "tests_cfar.svh"
   `include "tests_errors.svh"
   `include "tests_ctrl.svh"
+  `include "tests_probe.svh"
 
   // Watchdog and test selection
   initial begin
@@ -2895,6 +2896,7 @@ module tb_isac #(
       "top_apb_reset": test_apb_reset();
       "top_drop_count": test_drop_count();
       "top_commit_start": test_commit_start();
+      "top_drop_skew": test_drop_skew();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

@@ -261,3 +261,14 @@ top_commit_start_SEED := 29
 top_commit_start_TIMEOUT := 3600
 $(foreach t,top_drop_count top_commit_start,$(eval $(t)_POST := \
   $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
+
+# Probes of the drop, commit, abort and reset rules (dv/top/tests_probe.svh).
+# Drops at full buffers counted within six cycles of their first useful
+# sample, and drops by ABORT within six cycles of it, with channel 0 six beats
+# ahead of the other channels, six beats behind them, and with small skews
+# and random gaps
+TESTS += top_drop_skew
+top_drop_skew_TOP := tb_isac
+top_drop_skew_ARGS := +test=top_drop_skew
+top_drop_skew_SEED := 31
+top_drop_skew_TIMEOUT := 600

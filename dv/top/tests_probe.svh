@@ -1,0 +1,280 @@
+// Probes of the drop, commit, abort and reset rules at points the other tests
+// leave out
+
+// A count due within six cycles of its event shows in a read whose access
+// cycle is the seventh after the event, and o_irq follows a cycle later
+localparam longint PROBE_READ_AT = 7;
+localparam longint PROBE_IRQ_AT = 8;
+
+// Six beats at full rate: one channel that far ahead of the others is within
+// the seven beats the receive ports take without dropping o_rx_tready
+localparam int PROBE_SKEW = 30;
+
+localparam logic [31:0] CTRL_COMMIT_WRITE = 32'h1 << CTRL_COMMIT;
+
+// The STATUS read and the ABORT after a probed frame start, both before the
+// frame's first useful sample on any channel (72 samples of prefix are 180
+// cycles, less the skew)
+localparam longint PROBE_STATUS_AT = 50;
+localparam longint PROBE_ABORT_AT = 100;
+
+// Receive beats offered and not taken, outside reset
+longint rx_refused = 0;
+
+always @(posedge clk) begin
+  if (rst_n) for (int c = 0; c < NUM_CH; c++) if (rx_tvalid[c] && !rx_tready[c]) rx_refused++;
+end
+
+// First cycle with o_irq high since the watch was armed
+bit irq_watch = 1'b0;
+longint irq_rise = -1;
+
+always @(posedge clk) begin
+  if (rst_n && irq_watch && irq && irq_rise < 0) irq_rise = cycle;
+end
+
+task automatic arm_irq_watch();  /*verilator no_inline_task*/
+  reg_write(REG_IRQ_STATUS, IRQ_SYM_DROPPED_BIT);
+  repeat (3) @(posedge clk);
+  if (irq) fail("o_irq still high after IRQ_STATUS.SYM_DROPPED was cleared");
+  irq_rise  = -1;
+  irq_watch = 1'b1;
+endtask
+
+task automatic check_irq_by(longint due, string what);  /*verilator no_inline_task*/
+  while (cycle <= due) @(posedge clk);
+  if (irq_rise < 0 || irq_rise > due)
+    fail($sformatf(
+         "%s: expected o_irq high by cycle %0d (SYM_DROPPED raised within six cycles), seen %s",
+         what,
+         due,
+         irq_rise < 0 ? "low throughout" : $sformatf("high from cycle %0d", irq_rise)
+         ));
+  irq_watch = 1'b0;
+endtask
+
+// One APB read driven on the port with its access phase in a given cycle
+task automatic apb_read_at(logic [APB_ADDR_W-1:0] addr, longint access_cycle,
+                           output logic [31:0] data, output longint done_cycle,
+                           output logic slverr);  /*verilator no_inline_task*/
+  done_cycle = -1;
+  slverr = 1'b0;
+  data = '0;
+  while (cycle < access_cycle - APB_LOCK_LEAD) @(posedge clk);
+  u_apb.lock.get(1);
+  apb_direct = 1'b1;
+  if (cycle >= access_cycle - 2) begin
+    fail($sformatf("read %h for cycle %0d asked for too late", addr, access_cycle));
+    apb_direct = 1'b0;
+    u_apb.lock.put(1);
+    return;
+  end
+  while (cycle < access_cycle - 2) @(posedge clk);
+  direct_psel <= 1'b1;
+  direct_penable <= 1'b0;
+  direct_pwrite <= 1'b0;
+  direct_paddr <= addr;
+  direct_pwdata <= '0;
+  @(posedge clk);
+  direct_penable <= 1'b1;
+  do begin
+    @(negedge clk);
+    if (apb_pready) begin
+      done_cycle = cycle;
+      slverr = apb_pslverr;
+      data = apb_prdata;
+    end
+    @(posedge clk);
+  end while (done_cycle < 0 && cycle < access_cycle + APB_READY_WAIT);
+  direct_psel <= 1'b0;
+  direct_penable <= 1'b0;
+  @(posedge clk);
+  apb_direct = 1'b0;
+  u_apb.lock.put(1);
+  if (done_cycle < 0) fail($sformatf("read %h: no PREADY", addr));
+  else if (done_cycle != access_cycle)
+    fail($sformatf(
+         "read %h ended in cycle %0d instead of %0d, so the case is not covered",
+         addr,
+         done_cycle,
+         access_cycle
+         ));
+  if (slverr) fail($sformatf("read %h: PSLVERR", addr));
+endtask
+
+// Start a run on mapper A with the configuration as it stands and return one
+// edge after the marker beat, with the given frames watched at the ports
+task automatic probe_start(lh_scene scene, logic [31:0] ctrl_value, int last_symbol,
+                           int ref_symbols, frame_rec watch[$]);  /*verilator no_inline_task*/
+  int markers_before;
+  int beats_before;
+  reg_write(REG_MARKER_OFFSET, 32'(scene.marker_offset));
+  reg_write(REG_CTRL, ctrl_value);
+  poll_enable = 1'b1;
+  markers_before = marker_count;
+  beats_before = marker_beats_seen;
+  fork
+    u_radio.run(scene, 0, last_symbol);
+  join_none
+  wait (marker_count > markers_before);
+  foreach (watch[i]) watch[i].marker_cycle = last_marker_cycle;
+  if (ref_symbols > 0)
+    fork
+      u_mapper_a.send_frame(scene, 0, ref_symbols);
+    join_none
+  wait (marker_beats_seen > beats_before);
+  @(posedge clk);
+  if (watch.size() > 0) watch_last_samples(watch);
+endtask
+
+// Cycle in which channel 0 accepts the beat that holds a sample of the run,
+// with no gaps: one beat every five cycles from the marker beat
+function automatic longint predict_ch0(longint sample);
+  return ch0_cycle[marker_beat] + 5 * (ch0_sample_beat(sample) - marker_beat);
+endfunction
+
+function automatic string skew_text(int skew[NUM_CH]);
+  return $sformatf("skew %0d %0d %0d %0d cycles", skew[0], skew[1], skew[2], skew[3]);
+endfunction
+
+function automatic bit ch0_ahead(int skew[NUM_CH]);
+  for (int c = 1; c < NUM_CH; c++) if (skew[c] > skew[0]) return 1'b1;
+  return 1'b0;
+endfunction
+
+// References withheld from symbol 0 on, so symbols 0 and 1 wait in the two
+// symbol buffers and every later symbol finds both full at its first useful
+// sample. Each of those drops must be counted in SYM_DROPPED, and raise the
+// interrupt, within six cycles of that sample. With skewed streams we take
+// the cycle in which the last channel accepts the beat that holds the sample,
+// the latest reading of "accepted", and also show the count six cycles after
+// channel 0's beat when channel 0 is ahead. An ABORT in the middle of the
+// last symbol then drops symbols 0 and 1, again within six cycles.
+task automatic drop_skew_run(int unsigned seed, int skew[NUM_CH], int last_drop,
+                             inout int framed, inout int dropped);  /*verilator no_inline_task*/
+  localparam int M = 128;
+  localparam longint ABORT_LEAD = 1000;
+  lh_scene scene;
+  frame_rec aborted;
+  frame_rec none[$];
+  longint sample;
+  longint ev0;
+  longint evall;
+  longint done;
+  longint abort_at;
+  logic [31:0] value;
+  logic [31:0] ctrl;
+  logic slverr;
+  string what;
+
+  scene = standard_scene(seed);
+  u_radio.skew = skew;
+  aborted = expect_aborted(scene, M, last_drop + 1);
+  u_mapper_a.hold_from = 0;
+  u_mapper_a.hold = 1'b1;
+  reg_write(REG_RANGE_START, 32'h0);
+  reg_write(REG_FRAME_CFG, frame_cfg(M));
+  probe_start(scene, CTRL_RUN_COMMIT, last_drop + 3, M, none);
+  pause_poller();
+  $display("cycle %0d: run with %s, references withheld", cycle, skew_text(skew));
+
+  for (int s = 2; s <= last_drop; s++) begin
+    sample = first_useful_sample(scene, s);
+    what = $sformatf("%s, symbol %0d finds both buffers full", skew_text(skew), s);
+    arm_irq_watch();
+    reg_read(REG_SYM_DROPPED, value);
+    if (value != 32'(dropped + s - 2))
+      fail($sformatf(
+           "%s: before its first useful sample expected SYM_DROPPED %0d, seen %0d",
+           what,
+           dropped + s - 2,
+           value
+           ));
+
+    while (longint'(ch0_cycle.size()) <= ch0_sample_beat(sample)) @(posedge clk);
+    ev0 = ch0_cycle[ch0_sample_beat(sample)];
+    if (ch0_ahead(skew)) begin
+      apb_read_at(REG_SYM_DROPPED, ev0 + PROBE_READ_AT, value, done, slverr);
+      $display("%s: SYM_DROPPED %0d in cycle %0d, seven after channel 0's beat", what, value,
+               done);
+    end
+    wait_sample(sample);
+    evall = sample_cycle(sample);
+    apb_read_at(REG_SYM_DROPPED, evall + PROBE_READ_AT, value, done, slverr);
+    $display(
+        "%s: first useful sample on channel 0 in cycle %0d, on every channel in cycle %0d, SYM_DROPPED %0d in cycle %0d",
+        what, ev0, evall, value, done);
+    if (value != 32'(dropped + s - 1))
+      fail($sformatf(
+           "%s (first useful sample on every channel in cycle %0d): expected SYM_DROPPED %0d in cycle %0d, seen %0d",
+           what,
+           evall,
+           dropped + s - 1,
+           evall + PROBE_READ_AT,
+           value
+           ));
+    check_irq_by(evall + PROBE_IRQ_AT, what);
+  end
+
+  // ABORT in the middle of the last dropped symbol, far from any symbol start
+  abort_at = evall + ABORT_LEAD;
+  what = $sformatf("%s, ABORT with symbols 0 and 1 waiting", skew_text(skew));
+  arm_irq_watch();
+  apb_write_at(REG_CTRL, CTRL_ABORT_WRITE, abort_at, done, slverr);
+  apb_read_at(REG_SYM_DROPPED, abort_at + PROBE_READ_AT, value, done, slverr);
+  $display("cycle %0d: %s in cycle %0d, SYM_DROPPED %0d in cycle %0d", cycle, what,
+           abort_write_cycle, value, done);
+  if (abort_write_cycle != abort_at)
+    fail($sformatf("ABORT landed in cycle %0d instead of %0d", abort_write_cycle, abort_at));
+  if (value != 32'(dropped + last_drop + 1))
+    fail($sformatf(
+         "%s (cycle %0d): expected SYM_DROPPED %0d in cycle %0d, seen %0d",
+         what,
+         abort_write_cycle,
+         dropped + last_drop + 1,
+         abort_at + PROBE_READ_AT,
+         value
+         ));
+  check_irq_by(abort_at + PROBE_IRQ_AT, what);
+  reg_read(REG_CTRL, ctrl);
+  if (ctrl[CTRL_ENABLE]) fail($sformatf("CTRL %h after ABORT", ctrl));
+
+  framed += last_drop + 1;
+  dropped += last_drop + 1;
+  finish_abort(aborted);
+  stop_mapper();
+  u_mapper_a.hold_from = -1;
+  u_mapper_a.hold = 1'b0;
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(framed, dropped, 0, 0);
+endtask
+
+task automatic test_drop_skew();  /*verilator no_inline_task*/
+  localparam int LAST_DROP = 6;
+  int skew[NUM_CH];
+  int framed;
+  int dropped;
+
+  start_block();
+  u_radio.gap_percent = 0;
+  reg_write(REG_IRQ_ENABLE, IRQ_SYM_DROPPED_BIT);
+  rx_refused = 0;
+  framed = 0;
+  dropped = 0;
+
+  // Channel 0 six beats ahead of the others, then six beats behind them
+  skew = '{0, PROBE_SKEW, PROBE_SKEW, PROBE_SKEW};
+  drop_skew_run(71, skew, LAST_DROP, framed, dropped);
+  skew = '{PROBE_SKEW, 0, PROBE_SKEW / 3, 2 * PROBE_SKEW / 3};
+  drop_skew_run(72, skew, LAST_DROP, framed, dropped);
+  if (rx_refused != 0)
+    fail($sformatf(
+         "channels at most six beats apart: expected o_rx_tready high for every beat offered, seen %0d refusals",
+         rx_refused
+         ));
+
+  // Small skews with random gaps in every stream
+  u_radio.gap_percent = 20;
+  skew = '{0, 3, 7, 1};
+  drop_skew_run(73, skew, LAST_DROP, framed, dropped);
+endtask
