@@ -2897,6 +2897,7 @@ module tb_isac #(
       "top_drop_count": test_drop_count();
       "top_commit_start": test_commit_start();
       "top_drop_skew": test_drop_skew();
+      "top_commit_abort": test_commit_abort();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

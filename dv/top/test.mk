@@ -272,3 +272,13 @@ top_drop_skew_TOP := tb_isac
 top_drop_skew_ARGS := +test=top_drop_skew
 top_drop_skew_SEED := 31
 top_drop_skew_TIMEOUT := 600
+
+# COMMIT pending at an ABORT that cancels a frame start, COMMIT and ABORT in
+# one write, COMMIT with ENABLE cleared by the same write: each commit applies
+# at the next frame start, in the next run
+TESTS += top_commit_abort
+top_commit_abort_TOP := tb_isac
+top_commit_abort_ARGS := +test=top_commit_abort
+top_commit_abort_SEED := 33
+top_commit_abort_TIMEOUT := 1200
+top_commit_abort_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_commit_abort_cfar.list

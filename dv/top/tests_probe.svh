@@ -278,3 +278,189 @@ task automatic test_drop_skew();  /*verilator no_inline_task*/
   skew = '{0, 3, 7, 1};
   drop_skew_run(73, skew, LAST_DROP, framed, dropped);
 endtask
+
+// CTRL.COMMIT and STATUS.COMMIT_PENDING both as expected, and ENABLE as given
+task automatic check_pending(bit expected, int enable, string what);  /*verilator no_inline_task*/
+  logic [31:0] ctrl;
+  logic [31:0] status;
+  reg_read(REG_CTRL, ctrl);
+  reg_read(REG_STATUS, status);
+  if (ctrl[CTRL_COMMIT] != expected || status[STATUS_COMMIT_PENDING] != expected)
+    fail($sformatf(
+         "%s: expected CTRL.COMMIT and STATUS.COMMIT_PENDING %0b, seen CTRL %h STATUS %h",
+         what,
+         expected,
+         ctrl,
+         status
+         ));
+  if (enable >= 0 && ctrl[CTRL_ENABLE] != enable[0])
+    fail($sformatf("%s: expected CTRL.ENABLE %0b, seen CTRL %h", what, enable[0], ctrl));
+endtask
+
+function automatic void check_rows(lh_scene scene, int values[$]);
+  foreach (values[i])
+    for (int p = 0; p < NUM_TARGETS; p++)
+      if (scene.expected_row(p, values[i]) < 2 || scene.expected_row(p, values[i]) > RANGE_BINS - 3)
+        fail($sformatf("reflector %0d outside the kept bins from bin %0d", p, values[i]));
+endfunction
+
+// A commit is applied only at a frame start, and an ABORT does not withdraw
+// it (Registers; CTRL.COMMIT reads 1 until the shadow configuration is
+// applied at a frame start). Each case writes a new RANGE_START into the
+// shadow before the next run, where it joins the pending commit, so the
+// next frame shows whether the commit was still pending (that value), had
+// been applied at the cancelled start (the value before it) or was lost
+// (the committed one). Runs after the first are started with ENABLE alone.
+//  A: COMMIT pending during frame 0 and ABORT in cycle T of frame 1. Frame 1
+//     does not start, so the commit stays pending. Frame 0 completes with at
+//     least its last symbol dropped, and those drops, decided by the ABORT,
+//     are counted within six cycles of it.
+//  B: COMMIT and ABORT in one CTRL write in the middle of a frame.
+//  C: COMMIT with ENABLE cleared by the same write in the middle of a frame,
+//     which completes with the old value and an exact map.
+//  D: the frame of the next run takes the value written last.
+task automatic test_commit_abort();  /*verilator no_inline_task*/
+  localparam int M = 128;
+  int values[$] = '{20, 7, 31, 12, 44, 5, 26};
+  lh_scene scene;
+  lh_radio_synth synth;
+  frame_rec fa;
+  frame_rec fb;
+  frame_rec fc;
+  frame_rec fd;
+  frame_rec watch[$];
+  longint start_sample;
+  longint t_pred;
+  longint t_seen;
+  longint done;
+  logic [31:0] value;
+  logic [31:0] at_abort;
+  logic slverr;
+
+  start_block();
+  u_radio.gap_percent = 0;
+  u_radio.skew = '{default: 0};
+  scene = commit_scene(73);
+  check_rows(scene, values);
+  synth = new(scene);
+
+  // A
+  fa = plan_frame(scene, synth, next_seq, 0, M, values[0], 1'b0);
+  next_seq++;
+  fa.any_dropped = 1'b1;
+  fa.trailing_drops = 1'b1;
+  frames.push_back(fa);
+  watch.push_back(fa);
+  reg_write(REG_RANGE_START, 32'(values[0]));
+  reg_write(REG_FRAME_CFG, frame_cfg(M));
+  probe_start(scene, CTRL_RUN_COMMIT, M - 1, M, watch);
+  wait_ch0_sample(longint'(scene.marker_offset));
+  repeat (100) @(posedge clk);
+  check_pending(1'b0, 1, "run A, frame 0 started");
+  reg_write(REG_RANGE_START, 32'(values[1]));
+  reg_write(REG_CTRL, CTRL_RUN_COMMIT);
+  check_pending(1'b1, 1, "run A, COMMIT written during frame 0");
+  start_sample = longint'(scene.marker_offset) + scene.symbol_start(M);
+  t_pred = predict_ch0(start_sample);
+  while (cycle < t_pred - 3000) @(posedge clk);
+  reg_read(REG_SYM_DROPPED, value);
+  if (value != 0) fail($sformatf("run A: %0d symbols dropped before the ABORT", value));
+  pause_poller();
+  apb_write_at(REG_CTRL, CTRL_ABORT_WRITE, t_pred, done, slverr);
+  apb_read_at(REG_SYM_DROPPED, t_pred + PROBE_READ_AT, at_abort, done, slverr);
+  wait_ch0_sample(start_sample);
+  @(posedge clk);
+  t_seen = ch0_cycle[ch0_sample_beat(start_sample)];
+  $display("cycle %0d: run A, ABORT in cycle %0d, frame 1 start T = cycle %0d, SYM_DROPPED %0d in %s",
+           cycle, abort_write_cycle, t_seen, at_abort, offset_text(PROBE_READ_AT));
+  if (abort_write_cycle != t_seen)
+    fail($sformatf(
+         "run A: ABORT landed in %s instead of T, so the case is not covered",
+         offset_text(abort_write_cycle - t_seen)
+         ));
+  check_pending(1'b1, 0,
+                "run A, COMMIT pending and ABORT in T of frame 1, which does not start");
+  wait (!u_radio.busy);
+  wait_frames_checked(DRAIN_LIMIT);
+  $display("run A: frame 0 header counts %0d dropped symbols", fa.header_dropped);
+  if (fa.header_dropped < 1 || fa.header_dropped > 2)
+    fail($sformatf(
+         "run A, ABORT in T of frame 1: expected frame 0 to count its last symbol, or its last two, as dropped, seen %0d",
+         fa.header_dropped
+         ));
+  if (int'(at_abort) != fa.header_dropped)
+    fail($sformatf(
+         "run A, ABORT in cycle %0d drops %0d symbols of frame 0: expected SYM_DROPPED %0d in cycle %0d, seen %0d",
+         abort_write_cycle,
+         fa.header_dropped,
+         fa.header_dropped,
+         t_pred + PROBE_READ_AT,
+         at_abort
+         ));
+  check_pending(1'b1, 0, "run A, idle after the cancelled frame start");
+  reg_write(REG_RANGE_START, 32'(values[2]));
+
+  // B
+  fb = expect_aborted(scene, M, 0);
+  fb.range_start = values[2];
+  fb.any_dropped = 1'b1;
+  watch.delete();
+  watch.push_back(fb);
+  probe_start(scene, CTRL_RUN, 8, M, watch);
+  wait_ch0_sample(longint'(scene.marker_offset));
+  repeat (100) @(posedge clk);
+  check_pending(1'b0, 1, "run B, frame started with the commit pending since run A");
+  wait_sample(first_useful_sample(scene, 4) + 500);
+  reg_write(REG_RANGE_START, 32'(values[3]));
+  pause_poller();
+  reg_write(REG_CTRL, CTRL_COMMIT_WRITE | CTRL_ABORT_WRITE);
+  @(posedge clk);
+  $display("cycle %0d: run B, COMMIT and ABORT written together in cycle %0d", cycle,
+           abort_write_cycle);
+  check_pending(1'b1, 0, "run B, COMMIT and ABORT in one CTRL write");
+  finish_abort(fb);
+  stop_mapper();
+  check_pending(1'b1, 0, "run B, idle after the ABORT");
+  reg_write(REG_RANGE_START, 32'(values[4]));
+
+  // C
+  fc = plan_frame(scene, synth, next_seq, 0, M, values[4], 1'b0);
+  next_seq++;
+  frames.push_back(fc);
+  watch.delete();
+  watch.push_back(fc);
+  probe_start(scene, CTRL_RUN, M - 1, M, watch);
+  wait_ch0_sample(longint'(scene.marker_offset));
+  repeat (100) @(posedge clk);
+  check_pending(1'b0, 1, "run C, frame started with the commit pending since run B");
+  wait_sample(first_useful_sample(scene, M / 2) + 500);
+  reg_write(REG_RANGE_START, 32'(values[5]));
+  reg_write(REG_CTRL, CTRL_COMMIT_WRITE);
+  @(posedge clk);
+  $display("cycle %0d: run C, COMMIT with ENABLE clear written in cycle %0d", cycle,
+           commit_write_cycle);
+  check_pending(1'b1, 0, "run C, COMMIT with ENABLE cleared by the same write");
+  wait (!u_radio.busy);
+  wait_frames_checked(DRAIN_LIMIT);
+  reg_read(REG_STATUS, value);
+  if (value[STATUS_RUNNING]) fail($sformatf("run C: STATUS %h after the frame ended", value));
+  check_pending(1'b1, 0, "run C, idle after the frame");
+  reg_write(REG_RANGE_START, 32'(values[6]));
+
+  // D
+  fd = expect_aborted(scene, M, 0);
+  fd.range_start = values[6];
+  fd.any_dropped = 1'b1;
+  watch.delete();
+  watch.push_back(fd);
+  probe_start(scene, CTRL_RUN, 6, M, watch);
+  wait_ch0_sample(longint'(scene.marker_offset));
+  repeat (100) @(posedge clk);
+  check_pending(1'b0, 1, "run D, frame started with the commit pending since run C");
+  wait_sample(first_useful_sample(scene, 2) + 500);
+  write_abort();
+  finish_abort(fd);
+  stop_mapper();
+  wait_frames_checked(DRAIN_LIMIT);
+  check_counters(-1, -1, 0, 0);
+endtask
