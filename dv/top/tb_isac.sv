@@ -2898,6 +2898,7 @@ module tb_isac #(
       "top_commit_start": test_commit_start();
       "top_drop_skew": test_drop_skew();
       "top_commit_abort": test_commit_abort();
+      "top_commit_skew": test_commit_skew();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

@@ -282,3 +282,12 @@ top_commit_abort_ARGS := +test=top_commit_abort
 top_commit_abort_SEED := 33
 top_commit_abort_TIMEOUT := 1200
 top_commit_abort_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_commit_abort_cfar.list
+
+# COMMIT in T - 1, T and T + 1 of a frame start with skewed streams, at the
+# first frame of a run and inside a run
+TESTS += top_commit_skew
+top_commit_skew_TOP := tb_isac
+top_commit_skew_ARGS := +test=top_commit_skew
+top_commit_skew_SEED := 35
+top_commit_skew_TIMEOUT := 1200
+top_commit_skew_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_commit_skew_cfar.list

@@ -464,3 +464,156 @@ task automatic test_commit_abort();  /*verilator no_inline_task*/
   wait_frames_checked(DRAIN_LIMIT);
   check_counters(-1, -1, 0, 0);
 endtask
+
+// One frame start probed with skewed streams: the first frame of a run, or
+// the second, whose frame before runs whole and is checked against the model.
+// A new RANGE_START is in the shadow and CTRL = ENABLE | COMMIT is written in
+// T + delta. STATUS is read in T + 50, and an ABORT in T + 100 ends the
+// frame before any of its symbols is framed on any channel, so its header
+// shows the RANGE_START it took. Written before T, the frame takes the new
+// value. From T on it keeps the committed one, and the commit stays pending
+// for the next frame start, which a short run then shows.
+task automatic commit_skew_case(lh_scene scene, lh_radio_synth synth, int skew[NUM_CH],
+                                bit mid_run, longint delta, int committed, int written,
+                                logic [31:0] start_ctrl);  /*verilator no_inline_task*/
+  localparam int M = 128;
+  frame_rec f0;
+  frame_rec f1;
+  frame_rec g;
+  frame_rec watch[$];
+  longint start_sample;
+  longint t_pred;
+  longint t_seen;
+  longint done;
+  logic [31:0] status;
+  logic slverr;
+  string what;
+
+  u_radio.skew = skew;
+  what = $sformatf(
+      "%s, COMMIT of RANGE_START %0d (committed %0d) in %s of the %s",
+      skew_text(skew),
+      written,
+      committed,
+      offset_text(delta),
+      mid_run ? "second frame of a run" : "first frame of a run"
+  );
+  f0 = null;
+  if (mid_run) begin
+    f0 = plan_frame(scene, synth, next_seq, 0, M, committed, 1'b0);
+    next_seq++;
+    f0.any_dropped = 1'b1;
+    f0.trailing_drops = 1'b1;
+    frames.push_back(f0);
+    watch.push_back(f0);
+  end
+  f1 = expect_aborted(scene, M, 0);
+  f1.range_start = delta < 0 ? written : committed;
+  f1.first_symbol = mid_run ? M : 0;
+  watch.push_back(f1);
+  if (!mid_run) reg_write(REG_RANGE_START, 32'(written));
+  probe_start(scene, start_ctrl, mid_run ? M : 0, mid_run ? M : 0, watch);
+  if (mid_run) begin
+    wait_sample(first_useful_sample(scene, M / 2));
+    reg_write(REG_RANGE_START, 32'(written));
+  end
+  start_sample = longint'(scene.marker_offset) + scene.symbol_start(f1.first_symbol);
+  t_pred = predict_ch0(start_sample);
+  pause_poller();
+  apb_write_at(REG_CTRL, CTRL_RUN_COMMIT, t_pred + delta, done, slverr);
+  apb_read_at(REG_STATUS, t_pred + PROBE_STATUS_AT, status, done, slverr);
+  apb_write_at(REG_CTRL, CTRL_ABORT_WRITE, t_pred + PROBE_ABORT_AT, done, slverr);
+  wait_ch0_sample(start_sample);
+  @(posedge clk);
+  t_seen = ch0_cycle[ch0_sample_beat(start_sample)];
+  $display("cycle %0d: %s: T = cycle %0d, COMMIT in cycle %0d, STATUS %h in %s", cycle, what,
+           t_seen, commit_write_cycle, status, offset_text(PROBE_STATUS_AT));
+  if (commit_write_cycle != t_seen + delta || t_seen != t_pred)
+    fail($sformatf(
+         "%s: COMMIT landed in %s, so the case is not covered",
+         what,
+         offset_text(
+             commit_write_cycle - t_seen
+         )
+         ));
+  if (status[STATUS_COMMIT_PENDING] != (delta >= 0))
+    fail($sformatf(
+         "%s (T = cycle %0d): expected STATUS.COMMIT_PENDING %0b after the frame start, seen STATUS %h",
+         what,
+         t_seen,
+         delta >= 0,
+         status
+         ));
+  wait (!u_radio.busy);
+  wait_frames_checked(DRAIN_LIMIT);
+  if (mid_run && (f0.header_dropped < 0 || f0.header_dropped > 2))
+    fail($sformatf(
+         "%s: frame before counts %0d dropped symbols, only the two in the buffers can wait",
+         what,
+         f0.header_dropped
+         ));
+
+  // A commit that missed the frame start applies at the next one
+  if (delta >= 0) begin
+    g = expect_aborted(scene, M, 0);
+    g.range_start = written;
+    watch.delete();
+    watch.push_back(g);
+    probe_start(scene, CTRL_RUN, 0, 0, watch);
+    start_sample = longint'(scene.marker_offset);
+    t_pred = predict_ch0(start_sample);
+    pause_poller();
+    apb_read_at(REG_STATUS, t_pred + PROBE_STATUS_AT, status, done, slverr);
+    apb_write_at(REG_CTRL, CTRL_ABORT_WRITE, t_pred + PROBE_ABORT_AT, done, slverr);
+    if (status[STATUS_COMMIT_PENDING])
+      fail($sformatf(
+           "%s: expected the commit applied at the next frame start, seen STATUS %h after it",
+           what,
+           status
+           ));
+    wait (!u_radio.busy);
+    wait_frames_checked(DRAIN_LIMIT);
+  end
+endtask
+
+task automatic test_commit_skew();  /*verilator no_inline_task*/
+  localparam int M = 128;
+  localparam int FIRST_OFFSET = 401;
+  int values[$] = '{20, 7, 31, 12, 44, 5, 26, 39, 16, 50};
+  int early[NUM_CH];
+  int late[NUM_CH];
+  lh_scene mid_scene;
+  lh_scene first_scene;
+  lh_radio_synth synth;
+
+  start_block();
+  u_radio.gap_percent = 0;
+  rx_refused = 0;
+  early = '{0, PROBE_SKEW, PROBE_SKEW, PROBE_SKEW};
+  late = '{PROBE_SKEW, 0, PROBE_SKEW / 3, 2 * PROBE_SKEW / 3};
+  mid_scene = commit_scene(75);
+  check_rows(mid_scene, values);
+  synth = new(mid_scene);
+  first_scene = commit_scene(76);
+  first_scene.marker_offset = FIRST_OFFSET;
+
+  // Frame boundaries inside a run; the first run commits M and RANGE_START
+  reg_write(REG_RANGE_START, 32'(values[0]));
+  reg_write(REG_FRAME_CFG, frame_cfg(M));
+  commit_skew_case(mid_scene, synth, early, 1'b1, 1, values[0], values[1], CTRL_RUN_COMMIT);
+  commit_skew_case(mid_scene, synth, late, 1'b1, -1, values[1], values[2], CTRL_RUN);
+
+  // First frames of runs
+  commit_skew_case(first_scene, null, early, 1'b0, -1, values[2], values[3], CTRL_RUN);
+  commit_skew_case(first_scene, null, early, 1'b0, 0, values[3], values[4], CTRL_RUN);
+  commit_skew_case(first_scene, null, early, 1'b0, 1, values[4], values[5], CTRL_RUN);
+  commit_skew_case(first_scene, null, late, 1'b0, -1, values[5], values[6], CTRL_RUN);
+  commit_skew_case(first_scene, null, late, 1'b0, 0, values[6], values[7], CTRL_RUN);
+  commit_skew_case(first_scene, null, late, 1'b0, 1, values[7], values[8], CTRL_RUN);
+  check_counters(-1, -1, 0, 0);
+  if (rx_refused != 0)
+    fail($sformatf(
+         "channels at most six beats apart: expected o_rx_tready high for every beat offered, seen %0d refusals",
+         rx_refused
+         ));
+endtask
