@@ -2899,6 +2899,7 @@ module tb_isac #(
       "top_drop_skew": test_drop_skew();
       "top_commit_abort": test_commit_abort();
       "top_commit_skew": test_commit_skew();
+      "top_abort_skew": test_abort_skew();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

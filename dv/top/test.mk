@@ -291,3 +291,12 @@ top_commit_skew_ARGS := +test=top_commit_skew
 top_commit_skew_SEED := 35
 top_commit_skew_TIMEOUT := 1200
 top_commit_skew_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_commit_skew_cfar.list
+
+# ABORT in T - 1, T and T + 1 of a frame start with skewed streams, at the
+# first frame of a run and inside a run
+TESTS += top_abort_skew
+top_abort_skew_TOP := tb_isac
+top_abort_skew_ARGS := +test=top_abort_skew
+top_abort_skew_SEED := 37
+top_abort_skew_TIMEOUT := 1200
+top_abort_skew_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_abort_skew_cfar.list

@@ -617,3 +617,150 @@ task automatic test_commit_skew();  /*verilator no_inline_task*/
          rx_refused
          ));
 endtask
+
+// One frame start probed with skewed streams, as for the commit, with an
+// ABORT in T + delta (Abort, errors and reset: decided at the ports whatever
+// the skew). Up to T the frame does not start and takes no sequence number;
+// from T + 1 it starts and ends with headers only and ABORTED. The frame
+// before, when there is one, completes, with at least its last symbol
+// dropped when the ABORT comes up to T, and the drops are counted within six
+// cycles of the ABORT.
+task automatic abort_skew_case(lh_scene scene, lh_radio_synth synth, int skew[NUM_CH],
+                               bit mid_run, longint delta, logic [31:0] start_ctrl,
+                               inout int framed, inout int dropped);  /*verilator no_inline_task*/
+  localparam int M = 128;
+  frame_rec f0;
+  frame_rec f1;
+  frame_rec watch[$];
+  longint start_sample;
+  longint t_pred;
+  longint t_seen;
+  longint done;
+  logic [31:0] value;
+  logic [31:0] at_abort;
+  logic slverr;
+  string what;
+
+  u_radio.skew = skew;
+  what = $sformatf(
+      "%s, ABORT in %s of the %s",
+      skew_text(skew),
+      offset_text(delta),
+      mid_run ? "second frame of a run" : "first frame of a run"
+  );
+  f0 = null;
+  if (mid_run) begin
+    f0 = plan_frame(scene, synth, next_seq, 0, M, 0, 1'b0);
+    next_seq++;
+    f0.any_dropped = 1'b1;
+    f0.trailing_drops = 1'b1;
+    frames.push_back(f0);
+    watch.push_back(f0);
+  end
+  if (delta > 0) begin
+    f1 = expect_aborted(scene, M, 0);
+    f1.first_symbol = mid_run ? M : 0;
+    watch.push_back(f1);
+  end
+  probe_start(scene, start_ctrl, mid_run ? M : 0, mid_run ? M : 0, watch);
+  start_sample = longint'(scene.marker_offset) + scene.symbol_start(mid_run ? M : 0);
+  t_pred = predict_ch0(start_sample);
+  if (mid_run) begin
+    while (cycle < t_pred - 3000) @(posedge clk);
+    reg_read(REG_SYM_DROPPED, value);
+    if (value != 32'(dropped))
+      fail($sformatf("%s: %0d symbols dropped before the ABORT", what, value - 32'(dropped)));
+  end
+  pause_poller();
+  apb_write_at(REG_CTRL, CTRL_ABORT_WRITE, t_pred + delta, done, slverr);
+  apb_read_at(REG_SYM_DROPPED, t_pred + delta + PROBE_READ_AT, at_abort, done, slverr);
+  wait_ch0_sample(start_sample);
+  @(posedge clk);
+  t_seen = ch0_cycle[ch0_sample_beat(start_sample)];
+  $display("cycle %0d: %s: T = cycle %0d, ABORT in cycle %0d, SYM_DROPPED %0d in %s", cycle,
+           what, t_seen, abort_write_cycle, at_abort, offset_text(delta + PROBE_READ_AT));
+  if (abort_write_cycle != t_seen + delta || t_seen != t_pred)
+    fail($sformatf(
+         "%s: ABORT landed in %s, so the case is not covered",
+         what,
+         offset_text(
+             abort_write_cycle - t_seen
+         )
+         ));
+  wait (!u_radio.busy);
+  wait_frames_checked(DRAIN_LIMIT);
+  reg_read(REG_STATUS, value);
+  if (value[STATUS_RUNNING]) fail($sformatf("%s: STATUS %h after the ABORT", what, value));
+  if (mid_run) begin
+    framed += M;
+    $display("%s: frame before counts %0d dropped symbols", what, f0.header_dropped);
+    if (f0.header_dropped < (delta <= 0 ? 1 : 0) || f0.header_dropped > 2)
+      fail($sformatf(
+           "%s: expected the frame before to count %s dropped symbols, seen %0d",
+           what,
+           delta <= 0 ? "1 or 2 (at least its last)" : "0 to 2",
+           f0.header_dropped
+           ));
+    if (int'(at_abort) != dropped + f0.header_dropped)
+      fail($sformatf(
+           "%s (cycle %0d) drops %0d symbols of the frame before: expected SYM_DROPPED %0d in cycle %0d, seen %0d",
+           what,
+           abort_write_cycle,
+           f0.header_dropped,
+           dropped + f0.header_dropped,
+           t_pred + delta + PROBE_READ_AT,
+           at_abort
+           ));
+    dropped += f0.header_dropped;
+  end
+  check_counters(framed, dropped, 0, 0);
+endtask
+
+task automatic test_abort_skew();  /*verilator no_inline_task*/
+  localparam int M = 128;
+  localparam int FIRST_OFFSET = 401;
+  int early[NUM_CH];
+  int late[NUM_CH];
+  int framed;
+  int dropped;
+  lh_scene first_scene;
+  lh_scene scene_a;
+  lh_scene scene_b;
+  lh_radio_synth synth_a;
+  lh_radio_synth synth_b;
+
+  start_block();
+  u_radio.gap_percent = 0;
+  rx_refused = 0;
+  framed = 0;
+  dropped = 0;
+  early = '{0, PROBE_SKEW, PROBE_SKEW, PROBE_SKEW};
+  late = '{PROBE_SKEW, 0, PROBE_SKEW / 3, 2 * PROBE_SKEW / 3};
+  first_scene = standard_scene(77);
+  first_scene.marker_offset = FIRST_OFFSET;
+
+  // First frames of runs; the first run commits M
+  reg_write(REG_RANGE_START, 32'h0);
+  reg_write(REG_FRAME_CFG, frame_cfg(M));
+  abort_skew_case(first_scene, null, early, 1'b0, 1, CTRL_RUN_COMMIT, framed, dropped);
+  abort_skew_case(first_scene, null, early, 1'b0, 0, CTRL_RUN, framed, dropped);
+  abort_skew_case(first_scene, null, early, 1'b0, -1, CTRL_RUN, framed, dropped);
+  abort_skew_case(first_scene, null, late, 1'b0, 1, CTRL_RUN, framed, dropped);
+  abort_skew_case(first_scene, null, late, 1'b0, 0, CTRL_RUN, framed, dropped);
+  abort_skew_case(first_scene, null, late, 1'b0, -1, CTRL_RUN, framed, dropped);
+
+  // Frame boundaries inside a run: inside a beat (T = E) with channel 0
+  // ahead, and between two beats (T = E + 5) with channel 0 behind
+  scene_a = standard_scene(78);
+  synth_a = new(scene_a);
+  abort_skew_case(scene_a, synth_a, early, 1'b1, 1, CTRL_RUN, framed, dropped);
+  scene_b = standard_scene(79);
+  scene_b.marker_offset = MARKER_OFFSET - 1;
+  synth_b = new(scene_b);
+  abort_skew_case(scene_b, synth_b, late, 1'b1, 0, CTRL_RUN, framed, dropped);
+  if (rx_refused != 0)
+    fail($sformatf(
+         "channels at most six beats apart: expected o_rx_tready high for every beat offered, seen %0d refusals",
+         rx_refused
+         ));
+endtask

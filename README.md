@@ -37,7 +37,7 @@ Every feature below is built and runs in the top-level tests of `make test`.
 
 | Feature | Top-level tests |
 | --- | --- |
-| Four 64-bit receive streams, skew FIFOs, marker with sample-resolution offset, CP table across frames | `top_scene_m128`, `top_scene_m512`, `top_flen_change`, `top_drop_skew` |
+| Four 64-bit receive streams, skew FIFOs, marker with sample-resolution offset, CP table across frames | `top_scene_m128`, `top_scene_m512`, `top_flen_change`, `top_drop_skew`, `top_abort_skew` |
 | One 1024-point four-lane FFT/IFFT shared by demodulation and ranging, per-symbol block floating point | `top_scene_m128`, `top_near` |
 | Reference pairing, division by conj(L) with a reciprocal table and scale codes, masking, frequency window | `top_masked`, `top_bad_ref`, `top_late_ref`, `top_late_ref_max`, `top_drop_count`, `top_drop_skew` |
 | Corner turn through memory in 256-byte tiles, exponent alignment, static-clutter removal | `top_clutter`, `top_blank_clutter`, `top_fast_mem`, `top_slow_mem` |
