@@ -2900,6 +2900,7 @@ module tb_isac #(
       "top_commit_abort": test_commit_abort();
       "top_commit_skew": test_commit_skew();
       "top_abort_skew": test_abort_skew();
+      "top_apb_reset_err": test_apb_reset_err();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

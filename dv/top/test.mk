@@ -300,3 +300,10 @@ top_abort_skew_ARGS := +test=top_abort_skew
 top_abort_skew_SEED := 37
 top_abort_skew_TIMEOUT := 1200
 top_abort_skew_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_abort_skew_cfar.list
+
+# APB transfers across reset that end with PSLVERR, writes with access cycles
+# in reset, and a run setting written while the framer runs, cut by a reset
+TESTS += top_apb_reset_err
+top_apb_reset_err_TOP := tb_isac
+top_apb_reset_err_ARGS := +test=top_apb_reset_err
+top_apb_reset_err_TIMEOUT := 600

@@ -71,9 +71,13 @@ endtask
 // access cycle and lasts reset_cycles cycles. In both cases the transfer must
 // end with PREADY in the second cycle after the last reset cycle, and PREADY
 // must stay low in reset.
+// A transfer may be expected to end with PSLVERR, a read to return other data
+// than the ID, and a write to leave another value than its data (-1: its
+// data, -2: not read back).
 task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
-                                logic [APB_ADDR_W-1:0] addr,
-                                logic [31:0] data);  /*verilator no_inline_task*/
+                                logic [APB_ADDR_W-1:0] addr, logic [31:0] data,
+                                bit expect_slverr = 1'b0, logic [31:0] expect_rdata = ID_EXPECTED,
+                                longint expect_value = -1);  /*verilator no_inline_task*/
   string stimulus;
   string kind;
   string setup_phase;
@@ -169,16 +173,22 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
            last_reset,
            ready_cycle
            ));
-    if (slverr) fail($sformatf("%s: PSLVERR on completion", stimulus));
-    if (!write && rdata != ID_EXPECTED)
-      fail($sformatf("%s: expected PRDATA %h, seen %h", stimulus, ID_EXPECTED, rdata));
+    if (slverr != expect_slverr)
+      fail($sformatf("%s: expected PSLVERR %0b on completion, seen %0b", stimulus, expect_slverr,
+                     slverr));
+    if (!write && rdata != expect_rdata)
+      fail($sformatf("%s: expected PRDATA %h, seen %h", stimulus, expect_rdata, rdata));
   end
 
-  // A write cut by reset takes effect after it
-  if (write) begin
+  // A write cut by reset takes effect after it, and a refused one changes nothing
+  if (write && expect_value != -2) begin
     reg_read(addr, value);
-    if (value != data)
-      fail($sformatf("%s: register reads %h after the transfer, expected %h", stimulus, value, data
+    if (value != (expect_value == -1 ? data : 32'(expect_value)))
+      fail($sformatf(
+           "%s: register reads %h after the transfer, expected %h",
+           stimulus,
+           value,
+           expect_value == -1 ? data : 32'(expect_value)
            ));
   end
 endtask

@@ -764,3 +764,71 @@ task automatic test_abort_skew();  /*verilator no_inline_task*/
          rx_refused
          ));
 endtask
+
+// APB transfers that meet a reset and end with PSLVERR, writes with their
+// setup phase and access cycles in reset, a CTRL write cut by reset, and a
+// run setting written while the framer runs: refused as such, but cut by a
+// reset it completes as a new transfer after it, with the framer idle, so it
+// is taken (Abort, errors and reset; Refused writes).
+localparam logic [APB_ADDR_W-1:0] PROBE_UNMAPPED = 12'h3F0;
+
+task automatic test_apb_reset_err();  /*verilator no_inline_task*/
+  localparam int RUN_OFFSET = 8001;
+  lh_scene scene;
+  logic [31:0] value;
+  int markers_before;
+
+  reset_block(20);
+  u_radio.gap_percent = 0;
+  u_radio.skew = '{default: 0};
+
+  // PSLVERR: a refused value, a read-only register, an unmapped address
+  apb_across_reset(1'b1, 0, 1'b1, REG_FRAME_CFG, 32'h3, 1'b1, '0, longint'(FLEN_512));
+  apb_across_reset(1'b1, 2, 1'b1, REG_FRAME_CFG, 32'h3, 1'b1, '0, longint'(FLEN_512));
+  apb_across_reset(1'b0, 2, 1'b1, REG_FRAME_CFG, 32'h3, 1'b1, '0, longint'(FLEN_512));
+  apb_across_reset(1'b1, 1, 1'b1, REG_SYM_FRAMED, 32'h5, 1'b1, '0, 0);
+  apb_across_reset(1'b0, 3, 1'b1, REG_SYM_FRAMED, 32'h5, 1'b1, '0, 0);
+  apb_across_reset(1'b1, 1, 1'b0, PROBE_UNMAPPED, '0, 1'b1, '0);
+  apb_across_reset(1'b0, 3, 1'b0, PROBE_UNMAPPED, '0, 1'b1, '0);
+  apb_across_reset(1'b0, 1, 1'b1, PROBE_UNMAPPED, 32'h1, 1'b1, '0, -2);
+
+  // Writes with access cycles in reset that take effect after it
+  apb_across_reset(1'b1, 2, 1'b1, REG_RANGE_START, 32'd300);
+  apb_across_reset(1'b0, 4, 1'b1, REG_IRQ_ENABLE, 32'h2A);
+  apb_across_reset(1'b0, 2, 1'b1, REG_CTRL, CTRL_RUN_COMMIT);
+  reg_read(REG_STATUS, value);
+  if (!value[STATUS_COMMIT_PENDING] || value[STATUS_RUNNING])
+    fail($sformatf(
+         "CTRL = ENABLE | COMMIT cut by reset: expected STATUS.COMMIT_PENDING 1 and RUNNING 0 after it, seen STATUS %h",
+         value
+         ));
+
+  // A run setting while the framer runs, waiting for a far frame start
+  scene = standard_scene(81);
+  scene.marker_offset = RUN_OFFSET;
+  reg_write(REG_MARKER_OFFSET, 32'(RUN_OFFSET));
+  reg_write(REG_FRAME_CFG, frame_cfg(128));
+  reg_write(REG_CTRL, CTRL_RUN_COMMIT);
+  markers_before = marker_count;
+  fork
+    u_radio.run(scene, 0, 0);
+  join_none
+  wait (marker_count > markers_before);
+  repeat (100) @(posedge clk);
+  reg_read(REG_STATUS, value);
+  if (!value[STATUS_RUNNING])
+    fail($sformatf("STATUS %h after ENABLE and a marker, so the case is not covered", value));
+  reg_write(REG_MARKER_OFFSET, 32'h1250, 1'b1);
+  reg_read(REG_MARKER_OFFSET, value);
+  if (value != 32'(RUN_OFFSET))
+    fail($sformatf("MARKER_OFFSET %0d after a refused write while running", value));
+  apb_across_reset(1'b0, 3, 1'b1, REG_MARKER_OFFSET, 32'h1251);
+  reg_read(REG_STATUS, value);
+  if (value[STATUS_RUNNING] || !value[STATUS_IDLE])
+    fail($sformatf("STATUS %h after reset", value));
+  wait (!u_radio.busy);
+  reg_read(REG_SYM_FRAMED, value);
+  if (value != 0) fail($sformatf("%0d symbols framed after the reset", value));
+  reg_read(REG_ID, value);
+  if (value != ID_EXPECTED) fail($sformatf("ID %h after the resets", value));
+endtask
