@@ -57,6 +57,130 @@ function automatic int writes_at(longint unsigned addr);
   return count;
 endfunction
 
+// Port watch for the cycle-exact tests: the first cycle of each AR and AW
+// offer, the cycles of B and last R beats, APB access cycles and o_irq rises
+typedef struct {
+  longint cycle;
+  longint unsigned addr;
+  bit write;
+  logic [31:0] data;
+} port_event_t;
+
+port_event_t ar_offers[$];
+port_event_t aw_offers[$];
+port_event_t apb_accesses[$];
+longint b_cycles[$];
+longint r_last_cycles[$];
+longint irq_rises[$];
+bit ar_pending = 1'b0;
+bit aw_pending = 1'b0;
+bit irq_seen = 1'b0;
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    ar_pending = 1'b0;
+    aw_pending = 1'b0;
+  end else begin
+    if (arvalid && !ar_pending) ar_offers.push_back('{cycle, 64'(araddr), 1'b0, '0});
+    if (awvalid && !aw_pending) aw_offers.push_back('{cycle, 64'(awaddr), 1'b1, '0});
+    ar_pending = arvalid && !arready;
+    aw_pending = awvalid && !awready;
+    if (bvalid && bready) b_cycles.push_back(cycle);
+    if (rvalid && rready && rlast) r_last_cycles.push_back(cycle);
+    if (psel && penable && pready) apb_accesses.push_back('{cycle, 64'(paddr), pwrite, pwdata});
+  end
+  if (irq && !irq_seen) irq_rises.push_back(cycle);
+  irq_seen = irq;
+end
+
+function automatic void watch_clear();
+  ar_offers.delete();
+  aw_offers.delete();
+  apb_accesses.delete();
+  b_cycles.delete();
+  r_last_cycles.delete();
+  irq_rises.delete();
+endfunction
+
+function automatic longint last_access();
+  return (apb_accesses.size() > 0) ? apb_accesses[$].cycle : -1;
+endfunction
+
+// Cycle of the n-th AW offer at addr, -1 if none
+function automatic longint aw_offer_at(longint unsigned addr, int n);
+  foreach (aw_offers[i]) begin
+    if (aw_offers[i].addr == addr) begin
+      if (n == 0) return aw_offers[i].cycle;
+      n--;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic longint first_ar_at(longint unsigned addr);
+  foreach (ar_offers[i]) if (ar_offers[i].addr == addr) return ar_offers[i].cycle;
+  return -1;
+endfunction
+
+function automatic longint first_irq_from(longint from);
+  foreach (irq_rises[i]) if (irq_rises[i] >= from) return irq_rises[i];
+  return -1;
+endfunction
+
+// Last B or last R beat of the bursts that the memory log gives to a job
+function automatic longint last_completion(lh_aoa_scene scene);
+  longint last = -1;
+  int b_index = 0;
+  int r_index = 0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    bit write = u_mem.burst_write(i);
+    longint unsigned addr = 64'(u_mem.burst_addr(i));
+    bit mine = is_header(scene.job, addr) || scene.owns_element(addr) ||
+               (addr >= scene.job.list && addr < scene.job.list + 64 + 16 * ENTRY_MAX) ||
+               (addr >= scene.job.result && addr < scene.job.result + 64 + 16 * ENTRY_MAX);
+    if (write) begin
+      if (mine && b_index < b_cycles.size() && b_cycles[b_index] > last) last = b_cycles[b_index];
+      b_index++;
+    end else begin
+      if (mine && r_index < r_last_cycles.size() && r_last_cycles[r_index] > last) last = r_last_cycles[r_index];
+      r_index++;
+    end
+  end
+  return last;
+endfunction
+
+// Entry and element reads of a job first offered after a cycle
+function automatic int reads_after(lh_aoa_scene scene, longint after);
+  int count = 0;
+  foreach (ar_offers[i]) begin
+    longint unsigned addr = ar_offers[i].addr;
+    if (ar_offers[i].cycle <= after) continue;
+    if (scene.owns_element(addr) || (addr >= scene.job.list + 64 && addr < scene.job.list + 64 + 16 * ENTRY_MAX))
+      count++;
+  end
+  return count;
+endfunction
+
+function automatic longint last_read_offer(lh_aoa_scene scene);
+  longint last = -1;
+  foreach (ar_offers[i]) begin
+    longint unsigned addr = ar_offers[i].addr;
+    if (scene.owns_element(addr) || (addr >= scene.job.list + 64 && addr < scene.job.list + 64 + 16 * ENTRY_MAX))
+      last = ar_offers[i].cycle;
+  end
+  return last;
+endfunction
+
+// A job that must never have started: no read of its list, no write of its result
+function automatic void check_never_ran(string label, lh_aoa_scene scene);
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    longint unsigned addr = 64'(u_mem.burst_addr(i));
+    if (!u_mem.burst_write(i) && addr == scene.job.list) fail($sformatf("%s: it read its list", label));
+    if (u_mem.burst_write(i) && addr >= scene.job.result && addr < scene.job.result + 64 + 16 * ENTRY_MAX)
+      fail($sformatf("%s: it wrote at %h", label, addr));
+  end
+endfunction
+
 // Grid, calibration and spread scenes and an empty list, with the cell file
 // for the NumPy check
 task automatic test_scene();
@@ -402,7 +526,8 @@ endtask
 // job queued behind it (if any), which must never start. A job that had
 // issued its final header before the abort ends as the model has it.
 task automatic check_abort(string label, lh_aoa_scene scene, lh_aoa_scene queued, lh_aoa_model model,
-                           counters_t prior, bit must_abort);
+                           counters_t prior, bit must_abort, logic [31:0] error_flags = '0,
+                           bit check_registers = 1'b1);
   counters_t after;
   burst_t bursts[$];
   written_t out;
@@ -448,8 +573,9 @@ task automatic check_abort(string label, lh_aoa_scene scene, lh_aoa_scene queued
   if (flags[1]) begin
     bit list_words_zero = 1'b1;
     bit list_words_model = 1'b1;
-    if (!flags[0] || (flags & (F_AXI_ERROR | F_MISMATCH | F_STALE | F_FORMAT)) != 0)
-      fail($sformatf("%s: final flags %h, expected VALID and ABORTED without an error flag", label, flags));
+    if (!flags[0] || (flags & (F_AXI_ERROR | F_MISMATCH | F_STALE | F_FORMAT)) != error_flags)
+      fail($sformatf("%s: final flags %h, expected VALID, ABORTED and error flags %h", label, flags,
+                     error_flags));
     if (out.final_header[2] != 32'(out.entry_writes) || out.final_header[8] != 32'(flagged))
       fail($sformatf("%s: final header counts %0d and %0d for %0d and %0d written", label,
                      out.final_header[2], out.final_header[8], out.entry_writes, flagged));
@@ -467,10 +593,15 @@ task automatic check_abort(string label, lh_aoa_scene scene, lh_aoa_scene queued
     if (out.header_writes == 1 && !list_words_model && !list_words_zero)
       fail($sformatf("%s: list header words of the final header neither read nor zero:%s", label,
                      header_text(out.final_header)));
-    check_reg(REG_IRQ_STATUS, 32'h3, {label, ": IRQ_STATUS"});
+    if (check_registers) check_reg(REG_IRQ_STATUS, 32'h3, {label, ": IRQ_STATUS"});
   end else if (out.final_header != model.final_header) begin
     fail($sformatf("%s: final header\n  seen    %s\n  expected%s", label,
                    header_text(out.final_header), header_text(model.final_header)));
+  end
+  if (!check_registers) begin
+    $display("%s: %0d header writes, %0d entries written, flags %h, checked", label, out.header_writes,
+             out.entry_writes, flags);
+    return;
   end
   check_reg(REG_LAST_FLAGS, flags, {label, ": LAST_FLAGS"});
   read_counters(after);
@@ -932,6 +1063,137 @@ task automatic test_reset_apb();
   $display("reset apb: %0d transfers across a reset, checked", 2 * count);
 endtask
 
+// ABORT while reads are out on slow memory, so that the job drains for a
+// while, one cycle after an element read is offered. In the first case the
+// ABORT comes with PUSH and a full queue, and a job pushed during the drain
+// must wait for it and then run as the model has it. In the second case three
+// ABORTs and a PUSH meet the same drain.
+localparam int DRAIN_LATENCY = 150;
+
+// The ABORT follows an element read on AR, so that more reads are due
+task automatic wait_element_offer(lh_aoa_scene scene);
+  do @(negedge clk); while (!(arvalid && scene.owns_element(64'(araddr))));
+endtask
+
+task automatic test_abort_drain();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene[8];
+  counters_t prior;
+  counters_t after;
+  burst_t bursts[$];
+  written_t out;
+  logic [31:0] status;
+  logic [31:0] expected;
+  longint abort_at;
+  longint ended;
+  longint drained;
+  longint next_start;
+  longint aborts[3];
+  int written;
+
+  foreach (scene[j]) scene[j] = small_scene(j, (j == 0 || j == 4) ? 24 : 5);
+  foreach (scene[j]) load(scene[j]);
+  u_mem.set_latency(DRAIN_LATENCY, DRAIN_LATENCY);
+
+  // Full queue, then PUSH with ABORT, then a push in the drain
+  read_counters(prior);
+  clear_bursts();
+  watch_clear();
+  write_tables(scene[0].job);
+  for (int j = 0; j < 3; j++) begin
+    write_job_registers(scene[j].job);
+    push();
+  end
+  write_job_registers(scene[3].job);
+  `POLL(w_beats.size() >= 4 + 4)
+  wait_element_offer(scene[0]);
+  if (u_mem.outstanding(0) == 0 && !arvalid) fail("drain: no read outstanding at the abort");
+  reg_write(REG_CTRL, (32'h1 << CTRL_PUSH) | (32'h1 << CTRL_ABORT));
+  abort_at = last_access();
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_QUEUED_LSB+:2] != 0) fail($sformatf("drain: STATUS %h, queue not emptied", status));
+  if (first_irq_from(abort_at) < 0 && (status[STATUS_IDLE] || !status[STATUS_BUSY]))
+    fail($sformatf("drain: STATUS %h while the aborted job drains", status));
+  push();
+  if (first_irq_from(abort_at) < 0) begin
+    reg_read(REG_STATUS, status);
+    if (first_irq_from(abort_at) < 0 && status != ((32'h1 << STATUS_QUEUED_LSB) | (32'h1 << STATUS_BUSY)))
+      fail($sformatf("drain: STATUS %h with one job pushed in the drain", status));
+  end else begin
+    fail("drain: the aborted job ended before the push, so the push did not meet the drain");
+  end
+  wait_idle("drain");
+
+  check_abort("drain, aborted job", scene[0], scene[1], model, prior, 1'b1, '0, 1'b0);
+  check_never_ran("drain, second queued job", scene[2]);
+  if (reads_after(scene[0], abort_at + 1) != 0)
+    fail($sformatf("drain: %0d entry or element reads offered after the abort's access cycle %0d",
+                   reads_after(scene[0], abort_at + 1), abort_at));
+  ended = first_irq_from(abort_at);
+  drained = last_completion(scene[0]);
+  next_start = first_ar_at(scene[3].job.list);
+  if (ended < drained)
+    fail($sformatf("drain: JOB_DONE in cycle %0d, the aborted job's last burst completed in %0d", ended,
+                   drained));
+  if (next_start <= drained)
+    fail($sformatf("drain: the pushed job read at cycle %0d, the aborted job's last burst completed in %0d",
+                   next_start, drained));
+  collect(bursts);
+  gather(scene[0].job, bursts, out);
+  written = out.entry_writes;
+  model.run(scene[3].job, scene[3].image, scene[3].image);
+  check_job("drain, job pushed in the drain", scene[3], model, prior, 0, 0);
+  expected = model.final_header[3];
+  check_reg(REG_LAST_FLAGS, expected, "drain: LAST_FLAGS");
+  check_reg(REG_IRQ_STATUS, 32'h3, "drain: IRQ_STATUS");
+  check_reg(REG_STATUS, 32'h1, "drain: STATUS");
+  read_counters(after);
+  if (after.jobs - prior.jobs != 2) fail($sformatf("drain: JOBS_DONE grew by %0d for 2", after.jobs - prior.jobs));
+  if (after.entries - prior.entries != 32'(written + int'(model.final_header[2])))
+    fail($sformatf("drain: ENTRIES_DONE grew by %0d for %0d", after.entries - prior.entries,
+                   written + int'(model.final_header[2])));
+  $display("drain: abort in cycle %0d, last entry or element read offered %0d, end %0d, last burst %0d, %s %0d",
+           abort_at, last_read_offer(scene[0]), ended, drained, "next job's first read", next_start);
+  reg_write(REG_IRQ_STATUS, 32'h3);
+
+  // ABORT, ABORT, PUSH, ABORT
+  read_counters(prior);
+  clear_bursts();
+  watch_clear();
+  write_job_registers(scene[4].job);
+  push();
+  write_job_registers(scene[5].job);
+  push();
+  write_job_registers(scene[6].job);
+  `POLL(w_beats.size() >= 4 + 4)
+  wait_element_offer(scene[4]);
+  if (u_mem.outstanding(0) == 0 && !arvalid) fail("aborts: no read outstanding at the first abort");
+  reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  aborts[0] = last_access();
+  reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  aborts[1] = last_access();
+  push();
+  reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  aborts[2] = last_access();
+  if (first_irq_from(aborts[0]) >= 0 && first_irq_from(aborts[0]) <= aborts[2])
+    fail("aborts: the job ended before the last ABORT, so the writes did not meet the drain");
+  wait_idle("aborts");
+  check_abort("aborts, aborted job", scene[4], scene[5], model, prior, 1'b1);
+  check_never_ran("aborts, job pushed between the aborts", scene[6]);
+  if (reads_after(scene[4], aborts[0] + 1) != 0)
+    fail($sformatf("aborts: %0d entry or element reads offered after the first abort's access cycle %0d",
+                   reads_after(scene[4], aborts[0] + 1), aborts[0]));
+  $display("aborts: first abort in cycle %0d, last entry or element read offered %0d", aborts[0],
+           last_read_offer(scene[4]));
+  if (irq_rises.size() != 1) fail($sformatf("aborts: o_irq rose %0d times", irq_rises.size()));
+  else if (irq_rises[0] < last_completion(scene[4]))
+    fail($sformatf("aborts: JOB_DONE in cycle %0d, the last burst completed in %0d", irq_rises[0],
+                   last_completion(scene[4])));
+
+  u_mem.set_latency(2, 20);
+  run_job("aborts, next job", scene[7], model);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "aoa_scene": test_scene();
@@ -946,6 +1208,7 @@ task automatic run_test(string name);
     "aoa_fit_axes": test_fit_axes();
     "aoa_abort_late": test_abort_late();
     "aoa_reset_apb": test_reset_apb();
+    "aoa_abort_drain": test_abort_drain();
     default: fail({"unknown test ", name});
   endcase
 endtask
