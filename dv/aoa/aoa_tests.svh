@@ -1194,6 +1194,111 @@ task automatic test_abort_drain();
   run_job("aborts, next job", scene[7], model);
 endtask
 
+// ABORT around the final header. With fixed memory timing a reference run
+// gives the cycle F, counted from the push, in which the final header's AW is
+// first offered. The same job is then run again with a job queued behind it
+// and the ABORT's access cycle at F - 11 to F + 2. Up to F - 3 the job must
+// end aborted, and from F - 2 it must end as the model has it, with its final
+// header offered in F. The queued job never starts.
+localparam int EDGE_LATENCY = 4;
+
+task automatic test_abort_edge();
+  lh_aoa_model model = new();
+  lh_aoa_model queued_model = new();
+  lh_aoa_scene first = small_scene(0, 3);
+  lh_aoa_scene queued = small_scene(1, 2);
+  port_event_t reference_reads[$];
+  longint reference_final = -1;
+  int aborted = 0;
+
+  u_mem.set_latency(EDGE_LATENCY, EDGE_LATENCY);
+  u_mem.set_ready(100, 100, 100);
+  u_mem.set_valid(100, 100);
+  load(first);
+  load(queued);
+  write_tables(first.job);
+
+  for (int offset = -12; offset <= 2; offset++) begin
+    bit reference = (offset == -12);
+    string label = reference ? "edge reference" : $sformatf("abort at F%s%0d", (offset < 0) ? "" : "+", offset);
+    counters_t prior;
+    burst_t bursts[$];
+    written_t out;
+    longint push_at;
+    longint target;
+    longint final_at;
+
+    read_counters(prior);
+    clear_bursts();
+    watch_clear();
+    write_job_registers(first.job);
+    push();
+    push_at = last_access();
+    write_job_registers(queued.job);
+    push();
+
+    if (reference) begin
+      wait_idle(label);
+      model.run(first.job, first.image, first.image);
+      check_job({label, ", first job"}, first, model, prior, 0, 0);
+      queued_model.run(queued.job, queued.image, queued.image);
+      check_job({label, ", queued job"}, queued, queued_model, prior, 0, 0);
+      reference_final = aw_offer_at(first.job.result, 1) - push_at;
+      foreach (ar_offers[i]) begin
+        port_event_t read = ar_offers[i];
+        read.cycle -= push_at;
+        reference_reads.push_back(read);
+      end
+      if (aw_offer_at(first.job.result, 1) < 0) begin
+        fail("edge reference: no final header");
+        return;
+      end
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      $display("%s: final header offered %0d cycles after the push", label, reference_final);
+      continue;
+    end
+
+    // ABORT with its access cycle at F + offset
+    target = push_at + reference_final + offset;
+    if (cycle > target - 2) begin
+      fail($sformatf("%s: the queued job's registers took too long", label));
+      continue;
+    end
+    while (cycle < target - 2) @(negedge clk);
+    reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    if (last_access() != target)
+      fail($sformatf("%s: access cycle %0d, expected %0d", label, last_access() - push_at,
+                     target - push_at));
+    wait_idle(label);
+
+    // The run matches the reference up to the abort
+    foreach (ar_offers[i]) begin
+      if (ar_offers[i].cycle >= target) break;
+      if (i >= reference_reads.size() || ar_offers[i].cycle - push_at != reference_reads[i].cycle ||
+          ar_offers[i].addr != reference_reads[i].addr) begin
+        fail($sformatf("%s: read %0d at %h in cycle %0d differs from the reference run", label, i,
+                       ar_offers[i].addr, ar_offers[i].cycle - push_at));
+        break;
+      end
+    end
+
+    collect(bursts);
+    gather(first.job, bursts, out);
+    final_at = aw_offer_at(first.job.result, 1);
+    check_abort(label, first, queued, model, prior, offset <= -3);
+    if (out.final_header[3][1]) begin
+      aborted++;
+      if (offset > -3)
+        fail($sformatf("%s: the job ended aborted, its final header offered %0d cycles from F, %s", label,
+                       final_at - push_at - reference_final, "expected to end normally"));
+    end else if (final_at - push_at != reference_final) begin
+      fail($sformatf("%s: the job ended normally with its final header offered %0d cycles from F", label,
+                     final_at - push_at - reference_final));
+    end
+  end
+  if (aborted != 9) fail($sformatf("abort edge: %0d of 14 jobs aborted, expected 9", aborted));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "aoa_scene": test_scene();
@@ -1209,6 +1314,7 @@ task automatic run_test(string name);
     "aoa_abort_late": test_abort_late();
     "aoa_reset_apb": test_reset_apb();
     "aoa_abort_drain": test_abort_drain();
+    "aoa_abort_edge": test_abort_edge();
     default: fail({"unknown test ", name});
   endcase
 endtask
