@@ -165,6 +165,8 @@ module lh_aoa_ctrl_props
   // simulation watches the next push after each watched one has started or
   // been passed by an ABORT.
   logic [INDEX_W-1:0] watch;
+  logic [INDEX_W-1:0] capture_watch;
+  logic watch_moves;
   logic watch_in_r;
   logic [TAG_W-1:0] watch_tag_r;
   logic watch_start;
@@ -173,14 +175,20 @@ module lh_aoa_ctrl_props
 
 `ifdef FORMAL
   assign watch = i_watch;
+  assign capture_watch = i_watch;
+  assign watch_moves = 1'b0;
 `else
   logic [INDEX_W-1:0] watch_r;
 
   assign watch = watch_r;
 
+  // A push accepted in the cycle the watch moves on is the newly watched one
+  assign watch_moves = watch_start || abort_write;
+  assign capture_watch = watch_moves ? push_count_r : watch_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) watch_r <= '0;
-    else if (watch_start || abort_write) watch_r <= push_count_r;
+    else if (watch_moves) watch_r <= push_count_r;
   end
 
   logic unused_watch;
@@ -190,9 +198,11 @@ module lh_aoa_ctrl_props
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       watch_in_r <= 1'b0;
-    end else if (push && push_count_r == watch) begin
+    end else if (push && push_count_r == capture_watch) begin
       watch_in_r  <= 1'b1;
       watch_tag_r <= job_tag(written_r);
+    end else if (watch_moves) begin
+      watch_in_r <= 1'b0;
     end
   end
 
