@@ -1299,6 +1299,191 @@ task automatic test_abort_edge();
   if (aborted != 9) fail($sformatf("abort edge: %0d of 14 jobs aborted, expected 9", aborted));
 endtask
 
+// Requests swept across the end of a one-entry job on fixed memory timing,
+// one request per run, with its access cycle t counted from the push. A
+// reference run gives the final header's response B and the o_irq rise I.
+// The W1C of JOB_DONE and COUNT_CLEAR each find the cycle E in which the job
+// ends: the bit stays set up to E, and a clear from E on leaves 0. The read
+// of JOBS_DONE returns the count before the increment up to E, or up to E + 1
+// if it samples in its setup cycle, which the specification leaves open. PUSH with one job queued is always accepted and runs
+// after it, and PUSH with two queued is refused while two were queued in its
+// setup cycle, which holds at least up to t = E + 1.
+localparam int END_LATENCY = 4;
+
+// Start one run: the job registers of the given scenes pushed in order, the
+// first one running, and the registers of last written but not pushed
+task automatic end_run_start(lh_aoa_scene jobs[$], lh_aoa_scene last, output counters_t prior,
+                             output longint push_at);
+  read_counters(prior);
+  clear_bursts();
+  watch_clear();
+  foreach (jobs[j]) begin
+    write_job_registers(jobs[j].job);
+    push();
+    if (j == 0) push_at = last_access();
+  end
+  if (last != null) write_job_registers(last.job);
+endtask
+
+// Waits until the next transfer has its access cycle in push_at + t
+task automatic end_run_wait(string label, longint push_at, int t, output bit late);
+  late = (cycle > push_at + t - 2);
+  if (late) fail($sformatf("%s: the registers took too long to reach cycle %0d", label, t));
+  while (cycle < push_at + t - 2) @(negedge clk);
+endtask
+
+// The first job must run as in the reference up to its final header
+task automatic end_run_finish(string label, lh_aoa_scene first, longint push_at, int t, int reference_final);
+  if (last_access() != push_at + t)
+    fail($sformatf("%s: access in cycle %0d, expected %0d", label, last_access() - push_at, t));
+  wait_idle(label);
+  if (aw_offer_at(first.job.result, 1) - push_at != reference_final)
+    fail($sformatf("%s: final header offered in cycle %0d, %0d in the reference", label,
+                   aw_offer_at(first.job.result, 1) - push_at, reference_final));
+endtask
+
+task automatic test_end_requests();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene[4];
+  lh_aoa_scene alone[$];
+  counters_t prior;
+  counters_t after;
+  logic [31:0] value;
+  int reference_b;
+  int reference_final;
+  int reference_irq;
+  int first_t;
+  int last_t;
+  int end_w1c = -1;
+  int end_read = -1;
+  int end_clear = -1;
+  int end_cycle;
+  bit late;
+  bit seen_change[3] = '{default: 0};
+  bit refused_last;
+
+  foreach (scene[j]) scene[j] = small_scene(j, 1);
+  foreach (scene[j]) load(scene[j]);
+  alone.push_back(scene[0]);
+  u_mem.set_latency(END_LATENCY, END_LATENCY);
+  u_mem.set_ready(100, 100, 100);
+  u_mem.set_valid(100, 100);
+  write_tables(scene[0].job);
+  reg_write(REG_IRQ_STATUS, 32'h3);
+
+  // Reference
+  begin
+    longint push_at;
+    end_run_start(alone, null, prior, push_at);
+    wait_idle("end reference");
+    model.run(scene[0].job, scene[0].image, scene[0].image);
+    check_job("end reference", scene[0], model, prior);
+    reference_b = int'(b_cycles[$] - push_at);
+    reference_final = int'(aw_offer_at(scene[0].job.result, 1) - push_at);
+    reference_irq = int'(irq_rises[0] - push_at);
+    $display("end reference: final header response in cycle %0d, o_irq in %0d", reference_b, reference_irq);
+  end
+  first_t = reference_b - 2;
+  last_t = reference_irq + 3;
+
+  // W1C, counter read and COUNT_CLEAR
+  for (int kind = 0; kind < 3; kind++) begin
+    bit prev = 1'b0;
+    for (int t = first_t; t <= last_t; t++) begin
+      string name[3] = '{"W1C of JOB_DONE", "read of JOBS_DONE", "COUNT_CLEAR"};
+      string label = $sformatf("%s in cycle %0d", name[kind], t);
+      longint push_at;
+      bit changed;
+      end_run_start(alone, null, prior, push_at);
+      end_run_wait(label, push_at, t, late);
+      case (kind)
+        0: reg_write(REG_IRQ_STATUS, 32'h1);
+        1: reg_read(REG_JOBS_DONE, value);
+        default: reg_write(REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR);
+      endcase
+      end_run_finish(label, scene[0], push_at, t, reference_final);
+      case (kind)
+        0: begin
+          reg_read(REG_IRQ_STATUS, value);
+          if (value[1]) fail($sformatf("%s: IRQ_STATUS %h after a clean job", label, value));
+          changed = !value[0];
+        end
+        1: begin
+          if (value != prior.jobs && value != prior.jobs + 1)
+            fail($sformatf("%s: %0d, before the job %0d", label, value, prior.jobs));
+          changed = (value == prior.jobs + 1);
+        end
+        default: begin
+          reg_read(REG_JOBS_DONE, value);
+          if (value > 1) fail($sformatf("%s: JOBS_DONE %0d afterwards", label, value));
+          changed = (value == 0);
+        end
+      endcase
+      if (prev && !changed) fail($sformatf("%s: the outcome went back", label));
+      if (changed && !prev) begin
+        case (kind)
+          0: end_w1c = t - 1;
+          1: end_read = t - 1;
+          default: end_clear = t;
+        endcase
+      end
+      prev = changed;
+      reg_write(REG_IRQ_STATUS, 32'h3);
+    end
+    if (!prev) fail($sformatf("kind %0d: no change of outcome from cycle %0d to %0d", kind, first_t, last_t));
+  end
+  $display("end requests: job end in cycle %0d by the W1C, %0d by the read, %0d by COUNT_CLEAR", end_w1c,
+           end_read, end_clear);
+  if (end_w1c != end_clear || (end_read != end_clear && end_read != end_clear + 1))
+    fail($sformatf("end requests: the job ends in cycle %0d by the W1C, %0d by the read, %0d by COUNT_CLEAR",
+                   end_w1c, end_read, end_clear));
+  end_cycle = end_clear;
+  if (end_cycle < reference_b || end_cycle > reference_irq)
+    fail($sformatf("end requests: job end in cycle %0d, outside the final response %0d to o_irq %0d",
+                   end_cycle, reference_b, reference_irq));
+
+  // PUSH with one and with two jobs queued
+  for (int queued = 1; queued <= 2; queued++) begin
+    refused_last = 1'b1;
+    for (int t = first_t; t <= last_t; t++) begin
+      string label = $sformatf("PUSH in cycle %0d with %0d queued", t, queued);
+      lh_aoa_scene jobs[$];
+      lh_aoa_scene pushed = scene[queued + 1];
+      longint push_at;
+      logic slverr;
+      bit accepted;
+      longint order[$];
+      for (int j = 0; j <= queued; j++) jobs.push_back(scene[j]);
+      end_run_start(jobs, pushed, prior, push_at);
+      end_run_wait(label, push_at, t, late);
+      u_apb.write(REG_CTRL, 32'h1 << CTRL_PUSH, slverr);
+      end_run_finish(label, scene[0], push_at, t, reference_final);
+      accepted = !slverr;
+      if (queued == 1 && !accepted) fail($sformatf("%s: refused", label));
+      if (queued == 2 && !accepted && t >= end_cycle + 4) fail($sformatf("%s: refused", label));
+      if (queued == 2 && accepted && t <= end_cycle + 1) fail($sformatf("%s: accepted", label));
+      if (queued == 2 && !accepted && !refused_last) fail($sformatf("%s: refused after an accepted one", label));
+      refused_last = !accepted;
+
+      // Every job that ran, bit for bit and in push order
+      if (accepted) jobs.push_back(pushed);
+      else check_never_ran(label, pushed);
+      foreach (jobs[j]) begin
+        model.run(jobs[j].job, jobs[j].image, jobs[j].image);
+        check_job($sformatf("%s, job %0d", label, j), jobs[j], model, prior, 0, 0);
+        order.push_back(first_ar_at(jobs[j].job.list));
+        if (j > 0 && order[j] <= order[j-1]) fail($sformatf("%s: job %0d started before job %0d", label, j, j - 1));
+      end
+      read_counters(after);
+      if (after.jobs - prior.jobs != 32'(jobs.size()))
+        fail($sformatf("%s: JOBS_DONE grew by %0d for %0d", label, after.jobs - prior.jobs, jobs.size()));
+      check_reg(REG_STATUS, 32'h1, {label, ": STATUS"});
+      if (queued == 2) $display("%s: %s", label, accepted ? "accepted" : "refused");
+      reg_write(REG_IRQ_STATUS, 32'h3);
+    end
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "aoa_scene": test_scene();
@@ -1315,6 +1500,7 @@ task automatic run_test(string name);
     "aoa_reset_apb": test_reset_apb();
     "aoa_abort_drain": test_abort_drain();
     "aoa_abort_edge": test_abort_edge();
+    "aoa_end_requests": test_end_requests();
     default: fail({"unknown test ", name});
   endcase
 endtask
