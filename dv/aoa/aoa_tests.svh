@@ -987,7 +987,7 @@ endtask
 // The first cycle out of reset is the transfer's new setup phase, so it must
 // complete in the second cycle out of reset, with PREADY low in reset.
 task automatic apb_reset_case(string label, bit write, logic [11:0] addr, logic [31:0] data,
-                              int reset_at, int low, int setup_at);
+                              int reset_at, int low, int setup_at, bit read_back = 1'b1);
   int expected_at = reset_at + low + 1;
   int limit = expected_at + 20;
   int done_at = -1;
@@ -1035,7 +1035,7 @@ task automatic apb_reset_case(string label, bit write, logic [11:0] addr, logic 
   else if (slverr) fail($sformatf("%s: PSLVERR", label));
   else if (!write && rdata != 32'h4C41_0100)
     fail($sformatf("%s: read %h, expected the ID 4c410100", label, rdata));
-  if (write) check_reg(addr, data, {label, ", read back"});
+  if (write && read_back) check_reg(addr, data, {label, ", read back"});
 endtask
 
 // APB transfers that meet a reset: setup phase in each cycle of a reset of
@@ -1484,6 +1484,85 @@ task automatic test_end_requests();
   end
 endtask
 
+// Writes that the state of their setup cycle would refuse, cut by a reset in
+// their access phase: PUSH with two jobs queued, and CFG while a job runs.
+// Each completes after the reset as a new transfer and is accepted. The PUSH
+// pushes the job registers as reset left them, a job that reads its headers
+// at address 0 and fails the header check. Neither the interrupted job nor
+// the two queued jobs make a burst after the reset, and the counters count
+// from 0.
+function automatic void check_no_bursts(string label, lh_aoa_scene scene);
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    longint unsigned addr = 64'(u_mem.burst_addr(i));
+    if (is_header(scene.job, addr) || scene.owns_element(addr) ||
+        (addr >= scene.job.list && addr < scene.job.list + 64 + 16 * ENTRY_MAX) ||
+        (addr >= scene.job.result && addr < scene.job.result + 64 + 16 * ENTRY_MAX))
+      fail($sformatf("%s: burst at %h after the reset", label, addr));
+  end
+endfunction
+
+task automatic test_reset_busy();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene[5];
+  lh_aoa_scene blank = new_scene(5);
+  counters_t zero = '{default: 0};
+  logic [31:0] status;
+
+  foreach (scene[j]) scene[j] = small_scene(j, (j == 0 || j == 3) ? 20 : 6);
+  foreach (scene[j]) load(scene[j]);
+  blank.job.list = 0;
+  blank.job.result = 0;
+  for (int s = 0; s < NUM_SRC; s++) begin
+    blank.job.row_base[s] = 0;
+    blank.job.header[s] = 0;
+  end
+
+  // PUSH with a full queue
+  write_tables(scene[0].job);
+  for (int j = 0; j < 3; j++) begin
+    write_job_registers(scene[j].job);
+    push();
+  end
+  `POLL(w_beats.size() >= 4 + 4)
+  reg_read(REG_STATUS, status);
+  if (status != ((32'h2 << STATUS_QUEUED_LSB) | (32'h1 << STATUS_BUSY)))
+    fail($sformatf("reset busy: STATUS %h before the reset, expected a job running and two queued", status));
+  fork
+    begin
+      @(negedge rst_n);
+      clear_bursts();
+      watch_clear();
+    end
+  join_none
+  apb_reset_case("PUSH cut by a reset with two jobs queued", 1'b1, REG_CTRL, 32'h1 << CTRL_PUSH, 3, 3, 2, 1'b0);
+  reg_write(REG_IRQ_ENABLE, 32'h3);
+  wait_idle("reset busy, PUSH");
+  model.run(blank.job, blank.image, blank.image);
+  check_job("job of the registers after reset", blank, model, zero);
+  for (int j = 0; j < 3; j++) check_no_bursts($sformatf("job %0d before the reset", j), scene[j]);
+
+  // CFG while a job runs
+  write_job_registers(scene[3].job);
+  push();
+  `POLL(w_beats.size() >= 4 + 4)
+  fork
+    begin
+      @(negedge rst_n);
+      clear_bursts();
+      watch_clear();
+    end
+  join_none
+  apb_reset_case("CFG write cut by a reset while a job runs", 1'b1, REG_CFG, 32'h1 << CFG_CAL_EN, 3, 2, 2);
+  reg_write(REG_IRQ_ENABLE, 32'h3);
+  write_job_registers(scene[4].job);
+  push();
+  wait_idle("reset busy, CFG");
+  scene[4].job.cal_en = 1'b1;
+  model.run(scene[4].job, scene[4].image, scene[4].image);
+  check_job("job with CFG from across the reset", scene[4], model, zero);
+  check_no_bursts("job running at the second reset", scene[3]);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "aoa_scene": test_scene();
@@ -1501,6 +1580,7 @@ task automatic run_test(string name);
     "aoa_abort_drain": test_abort_drain();
     "aoa_abort_edge": test_abort_edge();
     "aoa_end_requests": test_end_requests();
+    "aoa_reset_busy": test_reset_busy();
     default: fail({"unknown test ", name});
   endcase
 endtask
