@@ -1563,6 +1563,88 @@ task automatic test_reset_busy();
   check_no_bursts("job running at the second reset", scene[3]);
 endtask
 
+// ABORT after an error response that the job has already taken: failed
+// result entry writes, a failed opening header write, and a failed second
+// read of the list header while the other four headers are still out on slow
+// memory. The aborted job's final header must carry AXI_ERROR with ABORTED,
+// and AXI_ERRORS counts each burst that got an error response.
+function automatic int error_bursts();
+  int count = 0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) if (u_mem.burst_resp(i) != 2'b00) count++;
+  return count;
+endfunction
+
+function automatic bit writes_done_in(longint unsigned lo, longint unsigned hi);
+  bit any = 1'b0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    longint unsigned addr = 64'(u_mem.burst_addr(i));
+    longint unsigned last = addr + 16 * (64'(u_mem.burst_len(i)) + 1);
+    if (!u_mem.burst_write(i) || last <= lo || addr >= hi) continue;
+    if (!u_mem.burst_done(i)) return 1'b0;
+    any = 1'b1;
+  end
+  return any;
+endfunction
+
+task automatic test_abort_errors();
+  lh_aoa_model model = new();
+  string names[3] = '{"entry writes", "opening header write", "second list header read"};
+  int slot = 0;
+
+  foreach (names[k]) begin
+    string label = {"abort after failed ", names[k]};
+    lh_aoa_scene scene = small_scene(slot++, 24);
+    lh_aoa_scene queued = small_scene(slot++, 3);
+    lh_aoa_scene clean = small_scene(slot++, 5);
+    longint unsigned hdr = scene.job.result;
+    counters_t prior;
+    counters_t after;
+
+    clear_errors(model);
+    read_counters(prior);
+    load(scene);
+    load(queued);
+    clear_bursts();
+    u_mem.set_latency(60, 80);
+    case (k)
+      0: u_mem.add_error_range(hdr + 64 + 16 * 2, hdr + 64 + 16 * 4, 2'b10, 1'b1, 1'b0);
+      1: u_mem.add_error_range(hdr, hdr + 64, 2'b10, 1'b1, 1'b0);
+      default: u_mem.set_latency(60, 60);
+    endcase
+    write_job_registers(scene.job);
+    write_tables(scene.job);
+    push();
+    write_job_registers(queued.job);
+    push();
+    case (k)
+      0: `POLL(writes_done_in(hdr + 64 + 16 * 2, hdr + 64 + 16 * 4) && w_beats.size() >= 4 + 6)
+      1: begin
+        `POLL(writes_done_at(hdr) >= 1)
+        u_mem.clear_error_ranges();
+        `POLL(w_beats.size() >= 4 + 2)
+      end
+      default: begin
+        `POLL(reads_done_at(scene.job.list) >= 1)
+        u_mem.add_error_range(scene.job.list, scene.job.list + 64, 2'b10, 1'b0, 1'b1);
+        `POLL(reads_done_at(scene.job.list) >= 2)
+      end
+    endcase
+    if (k == 2 && reads_done_at(scene.job.header[3]) >= 2) fail($sformatf("%s: the second read is over", label));
+    if (k != 2 && u_mem.outstanding(0) == 0) fail($sformatf("%s: no read outstanding", label));
+    reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    wait_idle(label);
+    u_mem.clear_error_ranges();
+    check_abort(label, scene, queued, model, prior, 1'b1, F_AXI_ERROR);
+    read_counters(after);
+    if (after.axi_errors - prior.axi_errors != 32'(error_bursts()))
+      fail($sformatf("%s: AXI_ERRORS grew by %0d for %0d bursts with an error response", label,
+                     after.axi_errors - prior.axi_errors, error_bursts()));
+    if (error_bursts() == 0) fail($sformatf("%s: no error response", label));
+    u_mem.set_latency(2, 20);
+    run_job({label, ", next job"}, clean, model);
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "aoa_scene": test_scene();
@@ -1581,6 +1663,7 @@ task automatic run_test(string name);
     "aoa_abort_edge": test_abort_edge();
     "aoa_end_requests": test_end_requests();
     "aoa_reset_busy": test_reset_busy();
+    "aoa_abort_errors": test_abort_errors();
     default: fail({"unknown test ", name});
   endcase
 endtask

@@ -17,7 +17,7 @@ tb_aoa_SRC += dv/cover/lh_aoa_cover.sv
 
 AOA_TESTS := aoa_scene aoa_list1024 aoa_regs_queue aoa_mismatch aoa_stale aoa_errors aoa_abort aoa_reset \
   aoa_abort_phases aoa_fit_axes aoa_abort_late aoa_reset_apb aoa_abort_drain aoa_abort_edge \
-  aoa_end_requests aoa_reset_busy
+  aoa_end_requests aoa_reset_busy aoa_abort_errors
 TESTS += $(AOA_TESTS)
 $(foreach t,$(AOA_TESTS),$(eval $(t)_TOP := tb_aoa)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
 

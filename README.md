@@ -96,6 +96,7 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | Error responses on header, entry, element, result and header writes, each followed by a clean job; out-of-range entries | `aoa_errors`, `aoa_fetch_entry_checks`, `aoa_wr_errors` |
 | Beamscan, maximum with the lowest-index tie rule, fit, visibility flag, bit for bit against the model | `aoa_scene`, `aoa_model`, `aoa_fit_axes`, `aoa_dsp_*` |
 | ABORT in each phase and late in a job followed by a clean job, reset in mid-job, APB transfers that meet a reset | `aoa_abort`, `aoa_abort_phases`, `aoa_abort_late`, `aoa_reset`, `aoa_reset_apb` |
+| Requests that meet an aborted job's drain, the final header's address offer or a job's end, ABORT after error responses, writes refused by their setup cycle and cut by a reset | `aoa_abort_drain`, `aoa_abort_edge`, `aoa_end_requests`, `aoa_abort_errors`, `aoa_reset_busy` |
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
