@@ -57,6 +57,130 @@ function automatic int writes_at(longint unsigned addr);
   return count;
 endfunction
 
+// Port watch for the cycle-exact tests: the first cycle of each AR and AW
+// offer, the cycles of B and last R beats, APB access cycles and o_irq rises
+typedef struct {
+  longint cycle;
+  longint unsigned addr;
+  bit write;
+  logic [31:0] data;
+} port_event_t;
+
+port_event_t ar_offers[$];
+port_event_t aw_offers[$];
+port_event_t apb_accesses[$];
+longint b_cycles[$];
+longint r_last_cycles[$];
+longint irq_rises[$];
+bit ar_pending = 1'b0;
+bit aw_pending = 1'b0;
+bit irq_seen = 1'b0;
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    ar_pending = 1'b0;
+    aw_pending = 1'b0;
+  end else begin
+    if (arvalid && !ar_pending) ar_offers.push_back('{cycle, 64'(araddr), 1'b0, '0});
+    if (awvalid && !aw_pending) aw_offers.push_back('{cycle, 64'(awaddr), 1'b1, '0});
+    ar_pending = arvalid && !arready;
+    aw_pending = awvalid && !awready;
+    if (bvalid && bready) b_cycles.push_back(cycle);
+    if (rvalid && rready && rlast) r_last_cycles.push_back(cycle);
+    if (psel && penable && pready) apb_accesses.push_back('{cycle, 64'(paddr), pwrite, pwdata});
+  end
+  if (irq && !irq_seen) irq_rises.push_back(cycle);
+  irq_seen = irq;
+end
+
+function automatic void watch_clear();
+  ar_offers.delete();
+  aw_offers.delete();
+  apb_accesses.delete();
+  b_cycles.delete();
+  r_last_cycles.delete();
+  irq_rises.delete();
+endfunction
+
+function automatic longint last_access();
+  return (apb_accesses.size() > 0) ? apb_accesses[$].cycle : -1;
+endfunction
+
+// Cycle of the n-th AW offer at addr, -1 if none
+function automatic longint aw_offer_at(longint unsigned addr, int n);
+  foreach (aw_offers[i]) begin
+    if (aw_offers[i].addr == addr) begin
+      if (n == 0) return aw_offers[i].cycle;
+      n--;
+    end
+  end
+  return -1;
+endfunction
+
+function automatic longint first_ar_at(longint unsigned addr);
+  foreach (ar_offers[i]) if (ar_offers[i].addr == addr) return ar_offers[i].cycle;
+  return -1;
+endfunction
+
+function automatic longint first_irq_from(longint from);
+  foreach (irq_rises[i]) if (irq_rises[i] >= from) return irq_rises[i];
+  return -1;
+endfunction
+
+// Last B or last R beat of the bursts that the memory log gives to a job
+function automatic longint last_completion(lh_aoa_scene scene);
+  longint last = -1;
+  int b_index = 0;
+  int r_index = 0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    bit write = u_mem.burst_write(i);
+    longint unsigned addr = 64'(u_mem.burst_addr(i));
+    bit mine = is_header(scene.job, addr) || scene.owns_element(addr) ||
+               (addr >= scene.job.list && addr < scene.job.list + 64 + 16 * ENTRY_MAX) ||
+               (addr >= scene.job.result && addr < scene.job.result + 64 + 16 * ENTRY_MAX);
+    if (write) begin
+      if (mine && b_index < b_cycles.size() && b_cycles[b_index] > last) last = b_cycles[b_index];
+      b_index++;
+    end else begin
+      if (mine && r_index < r_last_cycles.size() && r_last_cycles[r_index] > last) last = r_last_cycles[r_index];
+      r_index++;
+    end
+  end
+  return last;
+endfunction
+
+// Entry and element reads of a job first offered after a cycle
+function automatic int reads_after(lh_aoa_scene scene, longint after);
+  int count = 0;
+  foreach (ar_offers[i]) begin
+    longint unsigned addr = ar_offers[i].addr;
+    if (ar_offers[i].cycle <= after) continue;
+    if (scene.owns_element(addr) || (addr >= scene.job.list + 64 && addr < scene.job.list + 64 + 16 * ENTRY_MAX))
+      count++;
+  end
+  return count;
+endfunction
+
+function automatic longint last_read_offer(lh_aoa_scene scene);
+  longint last = -1;
+  foreach (ar_offers[i]) begin
+    longint unsigned addr = ar_offers[i].addr;
+    if (scene.owns_element(addr) || (addr >= scene.job.list + 64 && addr < scene.job.list + 64 + 16 * ENTRY_MAX))
+      last = ar_offers[i].cycle;
+  end
+  return last;
+endfunction
+
+// A job that must never have started: no read of its list, no write of its result
+function automatic void check_never_ran(string label, lh_aoa_scene scene);
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    longint unsigned addr = 64'(u_mem.burst_addr(i));
+    if (!u_mem.burst_write(i) && addr == scene.job.list) fail($sformatf("%s: it read its list", label));
+    if (u_mem.burst_write(i) && addr >= scene.job.result && addr < scene.job.result + 64 + 16 * ENTRY_MAX)
+      fail($sformatf("%s: it wrote at %h", label, addr));
+  end
+endfunction
+
 // Grid, calibration and spread scenes and an empty list, with the cell file
 // for the NumPy check
 task automatic test_scene();
@@ -402,7 +526,8 @@ endtask
 // job queued behind it (if any), which must never start. A job that had
 // issued its final header before the abort ends as the model has it.
 task automatic check_abort(string label, lh_aoa_scene scene, lh_aoa_scene queued, lh_aoa_model model,
-                           counters_t prior, bit must_abort);
+                           counters_t prior, bit must_abort, logic [31:0] error_flags = '0,
+                           bit check_registers = 1'b1);
   counters_t after;
   burst_t bursts[$];
   written_t out;
@@ -448,8 +573,9 @@ task automatic check_abort(string label, lh_aoa_scene scene, lh_aoa_scene queued
   if (flags[1]) begin
     bit list_words_zero = 1'b1;
     bit list_words_model = 1'b1;
-    if (!flags[0] || (flags & (F_AXI_ERROR | F_MISMATCH | F_STALE | F_FORMAT)) != 0)
-      fail($sformatf("%s: final flags %h, expected VALID and ABORTED without an error flag", label, flags));
+    if (!flags[0] || (flags & (F_AXI_ERROR | F_MISMATCH | F_STALE | F_FORMAT)) != error_flags)
+      fail($sformatf("%s: final flags %h, expected VALID, ABORTED and error flags %h", label, flags,
+                     error_flags));
     if (out.final_header[2] != 32'(out.entry_writes) || out.final_header[8] != 32'(flagged))
       fail($sformatf("%s: final header counts %0d and %0d for %0d and %0d written", label,
                      out.final_header[2], out.final_header[8], out.entry_writes, flagged));
@@ -467,10 +593,15 @@ task automatic check_abort(string label, lh_aoa_scene scene, lh_aoa_scene queued
     if (out.header_writes == 1 && !list_words_model && !list_words_zero)
       fail($sformatf("%s: list header words of the final header neither read nor zero:%s", label,
                      header_text(out.final_header)));
-    check_reg(REG_IRQ_STATUS, 32'h3, {label, ": IRQ_STATUS"});
+    if (check_registers) check_reg(REG_IRQ_STATUS, 32'h3, {label, ": IRQ_STATUS"});
   end else if (out.final_header != model.final_header) begin
     fail($sformatf("%s: final header\n  seen    %s\n  expected%s", label,
                    header_text(out.final_header), header_text(model.final_header)));
+  end
+  if (!check_registers) begin
+    $display("%s: %0d header writes, %0d entries written, flags %h, checked", label, out.header_writes,
+             out.entry_writes, flags);
+    return;
   end
   check_reg(REG_LAST_FLAGS, flags, {label, ": LAST_FLAGS"});
   read_counters(after);
@@ -856,7 +987,7 @@ endtask
 // The first cycle out of reset is the transfer's new setup phase, so it must
 // complete in the second cycle out of reset, with PREADY low in reset.
 task automatic apb_reset_case(string label, bit write, logic [11:0] addr, logic [31:0] data,
-                              int reset_at, int low, int setup_at);
+                              int reset_at, int low, int setup_at, bit read_back = 1'b1);
   int expected_at = reset_at + low + 1;
   int limit = expected_at + 20;
   int done_at = -1;
@@ -904,7 +1035,7 @@ task automatic apb_reset_case(string label, bit write, logic [11:0] addr, logic 
   else if (slverr) fail($sformatf("%s: PSLVERR", label));
   else if (!write && rdata != 32'h4C41_0100)
     fail($sformatf("%s: read %h, expected the ID 4c410100", label, rdata));
-  if (write) check_reg(addr, data, {label, ", read back"});
+  if (write && read_back) check_reg(addr, data, {label, ", read back"});
 endtask
 
 // APB transfers that meet a reset: setup phase in each cycle of a reset of
@@ -932,6 +1063,588 @@ task automatic test_reset_apb();
   $display("reset apb: %0d transfers across a reset, checked", 2 * count);
 endtask
 
+// ABORT while reads are out on slow memory, so that the job drains for a
+// while, one cycle after an element read is offered. In the first case the
+// ABORT comes with PUSH and a full queue, and a job pushed during the drain
+// must wait for it and then run as the model has it. In the second case three
+// ABORTs and a PUSH meet the same drain.
+localparam int DRAIN_LATENCY = 150;
+
+// The ABORT follows an element read on AR, so that more reads are due
+task automatic wait_element_offer(lh_aoa_scene scene);
+  do @(negedge clk); while (!(arvalid && scene.owns_element(64'(araddr))));
+endtask
+
+task automatic test_abort_drain();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene[8];
+  counters_t prior;
+  counters_t after;
+  burst_t bursts[$];
+  written_t out;
+  logic [31:0] status;
+  logic [31:0] expected;
+  longint abort_at;
+  longint ended;
+  longint drained;
+  longint next_start;
+  longint aborts[3];
+  int written;
+
+  foreach (scene[j]) scene[j] = small_scene(j, (j == 0 || j == 4) ? 24 : 5);
+  foreach (scene[j]) load(scene[j]);
+  u_mem.set_latency(DRAIN_LATENCY, DRAIN_LATENCY);
+
+  // Full queue, then PUSH with ABORT, then a push in the drain
+  read_counters(prior);
+  clear_bursts();
+  watch_clear();
+  write_tables(scene[0].job);
+  for (int j = 0; j < 3; j++) begin
+    write_job_registers(scene[j].job);
+    push();
+  end
+  write_job_registers(scene[3].job);
+  `POLL(w_beats.size() >= 4 + 4)
+  wait_element_offer(scene[0]);
+  if (u_mem.outstanding(0) == 0 && !arvalid) fail("drain: no read outstanding at the abort");
+  reg_write(REG_CTRL, (32'h1 << CTRL_PUSH) | (32'h1 << CTRL_ABORT));
+  abort_at = last_access();
+  reg_read(REG_STATUS, status);
+  if (status[STATUS_QUEUED_LSB+:2] != 0) fail($sformatf("drain: STATUS %h, queue not emptied", status));
+  if (first_irq_from(abort_at) < 0 && (status[STATUS_IDLE] || !status[STATUS_BUSY]))
+    fail($sformatf("drain: STATUS %h while the aborted job drains", status));
+  push();
+  if (first_irq_from(abort_at) < 0) begin
+    reg_read(REG_STATUS, status);
+    if (first_irq_from(abort_at) < 0 && status != ((32'h1 << STATUS_QUEUED_LSB) | (32'h1 << STATUS_BUSY)))
+      fail($sformatf("drain: STATUS %h with one job pushed in the drain", status));
+  end else begin
+    fail("drain: the aborted job ended before the push, so the push did not meet the drain");
+  end
+  wait_idle("drain");
+
+  check_abort("drain, aborted job", scene[0], scene[1], model, prior, 1'b1, '0, 1'b0);
+  check_never_ran("drain, second queued job", scene[2]);
+  if (reads_after(scene[0], abort_at + 1) != 0)
+    fail($sformatf("drain: %0d entry or element reads offered after the abort's access cycle %0d",
+                   reads_after(scene[0], abort_at + 1), abort_at));
+  ended = first_irq_from(abort_at);
+  drained = last_completion(scene[0]);
+  next_start = first_ar_at(scene[3].job.list);
+  if (ended < drained)
+    fail($sformatf("drain: JOB_DONE in cycle %0d, the aborted job's last burst completed in %0d", ended,
+                   drained));
+  if (next_start <= drained)
+    fail($sformatf("drain: the pushed job read at cycle %0d, the aborted job's last burst completed in %0d",
+                   next_start, drained));
+  collect(bursts);
+  gather(scene[0].job, bursts, out);
+  written = out.entry_writes;
+  model.run(scene[3].job, scene[3].image, scene[3].image);
+  check_job("drain, job pushed in the drain", scene[3], model, prior, 0, 0);
+  expected = model.final_header[3];
+  check_reg(REG_LAST_FLAGS, expected, "drain: LAST_FLAGS");
+  check_reg(REG_IRQ_STATUS, 32'h3, "drain: IRQ_STATUS");
+  check_reg(REG_STATUS, 32'h1, "drain: STATUS");
+  read_counters(after);
+  if (after.jobs - prior.jobs != 2) fail($sformatf("drain: JOBS_DONE grew by %0d for 2", after.jobs - prior.jobs));
+  if (after.entries - prior.entries != 32'(written + int'(model.final_header[2])))
+    fail($sformatf("drain: ENTRIES_DONE grew by %0d for %0d", after.entries - prior.entries,
+                   written + int'(model.final_header[2])));
+  $display("drain: abort in cycle %0d, last entry or element read offered %0d, end %0d, last burst %0d, %s %0d",
+           abort_at, last_read_offer(scene[0]), ended, drained, "next job's first read", next_start);
+  reg_write(REG_IRQ_STATUS, 32'h3);
+
+  // ABORT, ABORT, PUSH, ABORT
+  read_counters(prior);
+  clear_bursts();
+  watch_clear();
+  write_job_registers(scene[4].job);
+  push();
+  write_job_registers(scene[5].job);
+  push();
+  write_job_registers(scene[6].job);
+  `POLL(w_beats.size() >= 4 + 4)
+  wait_element_offer(scene[4]);
+  if (u_mem.outstanding(0) == 0 && !arvalid) fail("aborts: no read outstanding at the first abort");
+  reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  aborts[0] = last_access();
+  reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  aborts[1] = last_access();
+  push();
+  reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+  aborts[2] = last_access();
+  if (first_irq_from(aborts[0]) >= 0 && first_irq_from(aborts[0]) <= aborts[2])
+    fail("aborts: the job ended before the last ABORT, so the writes did not meet the drain");
+  wait_idle("aborts");
+  check_abort("aborts, aborted job", scene[4], scene[5], model, prior, 1'b1);
+  check_never_ran("aborts, job pushed between the aborts", scene[6]);
+  if (reads_after(scene[4], aborts[0] + 1) != 0)
+    fail($sformatf("aborts: %0d entry or element reads offered after the first abort's access cycle %0d",
+                   reads_after(scene[4], aborts[0] + 1), aborts[0]));
+  $display("aborts: first abort in cycle %0d, last entry or element read offered %0d", aborts[0],
+           last_read_offer(scene[4]));
+  if (irq_rises.size() != 1) fail($sformatf("aborts: o_irq rose %0d times", irq_rises.size()));
+  else if (irq_rises[0] < last_completion(scene[4]))
+    fail($sformatf("aborts: JOB_DONE in cycle %0d, the last burst completed in %0d", irq_rises[0],
+                   last_completion(scene[4])));
+
+  u_mem.set_latency(2, 20);
+  run_job("aborts, next job", scene[7], model);
+endtask
+
+// ABORT around the final header. With fixed memory timing a reference run
+// gives the cycle F, counted from the push, in which the final header's AW is
+// first offered. The same job is then run again with a job queued behind it
+// and the ABORT's access cycle at F - 11 to F + 2. Up to F - 3 the job must
+// end aborted, and from F - 2 it must end as the model has it, with its final
+// header offered in F. The queued job never starts.
+localparam int EDGE_LATENCY = 4;
+
+task automatic test_abort_edge();
+  lh_aoa_model model = new();
+  lh_aoa_model queued_model = new();
+  lh_aoa_scene first = small_scene(0, 3);
+  lh_aoa_scene queued = small_scene(1, 2);
+  port_event_t reference_reads[$];
+  longint reference_final = -1;
+  int aborted = 0;
+
+  u_mem.set_latency(EDGE_LATENCY, EDGE_LATENCY);
+  u_mem.set_ready(100, 100, 100);
+  u_mem.set_valid(100, 100);
+  load(first);
+  load(queued);
+  write_tables(first.job);
+
+  for (int offset = -12; offset <= 2; offset++) begin
+    bit reference = (offset == -12);
+    string label = reference ? "edge reference" : $sformatf("abort at F%s%0d", (offset < 0) ? "" : "+", offset);
+    counters_t prior;
+    burst_t bursts[$];
+    written_t out;
+    longint push_at;
+    longint target;
+    longint final_at;
+
+    read_counters(prior);
+    clear_bursts();
+    watch_clear();
+    write_job_registers(first.job);
+    push();
+    push_at = last_access();
+    write_job_registers(queued.job);
+    push();
+
+    if (reference) begin
+      wait_idle(label);
+      model.run(first.job, first.image, first.image);
+      check_job({label, ", first job"}, first, model, prior, 0, 0);
+      queued_model.run(queued.job, queued.image, queued.image);
+      check_job({label, ", queued job"}, queued, queued_model, prior, 0, 0);
+      reference_final = aw_offer_at(first.job.result, 1) - push_at;
+      foreach (ar_offers[i]) begin
+        port_event_t read = ar_offers[i];
+        read.cycle -= push_at;
+        reference_reads.push_back(read);
+      end
+      if (aw_offer_at(first.job.result, 1) < 0) begin
+        fail("edge reference: no final header");
+        return;
+      end
+      reg_write(REG_IRQ_STATUS, 32'h3);
+      $display("%s: final header offered %0d cycles after the push", label, reference_final);
+      continue;
+    end
+
+    // ABORT with its access cycle at F + offset
+    target = push_at + reference_final + offset;
+    if (cycle > target - 2) begin
+      fail($sformatf("%s: the queued job's registers took too long", label));
+      continue;
+    end
+    while (cycle < target - 2) @(negedge clk);
+    reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    if (last_access() != target)
+      fail($sformatf("%s: access cycle %0d, expected %0d", label, last_access() - push_at,
+                     target - push_at));
+    wait_idle(label);
+
+    // The run matches the reference up to the abort
+    foreach (ar_offers[i]) begin
+      if (ar_offers[i].cycle >= target) break;
+      if (i >= reference_reads.size() || ar_offers[i].cycle - push_at != reference_reads[i].cycle ||
+          ar_offers[i].addr != reference_reads[i].addr) begin
+        fail($sformatf("%s: read %0d at %h in cycle %0d differs from the reference run", label, i,
+                       ar_offers[i].addr, ar_offers[i].cycle - push_at));
+        break;
+      end
+    end
+
+    collect(bursts);
+    gather(first.job, bursts, out);
+    final_at = aw_offer_at(first.job.result, 1);
+    check_abort(label, first, queued, model, prior, offset <= -3);
+    if (out.final_header[3][1]) begin
+      aborted++;
+      if (offset > -3)
+        fail($sformatf("%s: the job ended aborted, its final header offered %0d cycles from F, %s", label,
+                       final_at - push_at - reference_final, "expected to end normally"));
+    end else if (final_at - push_at != reference_final) begin
+      fail($sformatf("%s: the job ended normally with its final header offered %0d cycles from F", label,
+                     final_at - push_at - reference_final));
+    end
+  end
+  if (aborted != 9) fail($sformatf("abort edge: %0d of 14 jobs aborted, expected 9", aborted));
+endtask
+
+// Requests swept across the end of a one-entry job on fixed memory timing,
+// one request per run, with its access cycle t counted from the push. A
+// reference run gives the final header's response B and the o_irq rise I.
+// The W1C of JOB_DONE and COUNT_CLEAR each find the cycle E in which the job
+// ends: the bit stays set up to E, and a clear from E on leaves 0. The read
+// of JOBS_DONE returns the count before the increment up to E, or up to E + 1
+// if it samples in its setup cycle, which the specification leaves open. PUSH with one job queued is always accepted and runs
+// after it, and PUSH with two queued is refused while two were queued in its
+// setup cycle, which holds at least up to t = E + 1.
+localparam int END_LATENCY = 4;
+
+// Start one run: the job registers of the given scenes pushed in order, the
+// first one running, and the registers of last written but not pushed
+task automatic end_run_start(lh_aoa_scene jobs[$], lh_aoa_scene last, output counters_t prior,
+                             output longint push_at);
+  read_counters(prior);
+  clear_bursts();
+  watch_clear();
+  foreach (jobs[j]) begin
+    write_job_registers(jobs[j].job);
+    push();
+    if (j == 0) push_at = last_access();
+  end
+  if (last != null) write_job_registers(last.job);
+endtask
+
+// Waits until the next transfer has its access cycle in push_at + t
+task automatic end_run_wait(string label, longint push_at, int t, output bit late);
+  late = (cycle > push_at + t - 2);
+  if (late) fail($sformatf("%s: the registers took too long to reach cycle %0d", label, t));
+  while (cycle < push_at + t - 2) @(negedge clk);
+endtask
+
+// The first job must run as in the reference up to its final header
+task automatic end_run_finish(string label, lh_aoa_scene first, longint push_at, int t, int reference_final);
+  if (last_access() != push_at + t)
+    fail($sformatf("%s: access in cycle %0d, expected %0d", label, last_access() - push_at, t));
+  wait_idle(label);
+  if (aw_offer_at(first.job.result, 1) - push_at != reference_final)
+    fail($sformatf("%s: final header offered in cycle %0d, %0d in the reference", label,
+                   aw_offer_at(first.job.result, 1) - push_at, reference_final));
+endtask
+
+task automatic test_end_requests();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene[4];
+  lh_aoa_scene alone[$];
+  counters_t prior;
+  counters_t after;
+  logic [31:0] value;
+  int reference_b;
+  int reference_final;
+  int reference_irq;
+  int first_t;
+  int last_t;
+  int end_w1c = -1;
+  int end_read = -1;
+  int end_clear = -1;
+  int end_cycle;
+  bit late;
+  bit seen_change[3] = '{default: 0};
+  bit refused_last;
+
+  foreach (scene[j]) scene[j] = small_scene(j, 1);
+  foreach (scene[j]) load(scene[j]);
+  alone.push_back(scene[0]);
+  u_mem.set_latency(END_LATENCY, END_LATENCY);
+  u_mem.set_ready(100, 100, 100);
+  u_mem.set_valid(100, 100);
+  write_tables(scene[0].job);
+  reg_write(REG_IRQ_STATUS, 32'h3);
+
+  // Reference
+  begin
+    longint push_at;
+    end_run_start(alone, null, prior, push_at);
+    wait_idle("end reference");
+    model.run(scene[0].job, scene[0].image, scene[0].image);
+    check_job("end reference", scene[0], model, prior);
+    reference_b = int'(b_cycles[$] - push_at);
+    reference_final = int'(aw_offer_at(scene[0].job.result, 1) - push_at);
+    reference_irq = int'(irq_rises[0] - push_at);
+    $display("end reference: final header response in cycle %0d, o_irq in %0d", reference_b, reference_irq);
+  end
+  first_t = reference_b - 2;
+  last_t = reference_irq + 3;
+
+  // W1C, counter read and COUNT_CLEAR
+  for (int kind = 0; kind < 3; kind++) begin
+    bit prev = 1'b0;
+    for (int t = first_t; t <= last_t; t++) begin
+      string name[3] = '{"W1C of JOB_DONE", "read of JOBS_DONE", "COUNT_CLEAR"};
+      string label = $sformatf("%s in cycle %0d", name[kind], t);
+      longint push_at;
+      bit changed;
+      end_run_start(alone, null, prior, push_at);
+      end_run_wait(label, push_at, t, late);
+      case (kind)
+        0: reg_write(REG_IRQ_STATUS, 32'h1);
+        1: reg_read(REG_JOBS_DONE, value);
+        default: reg_write(REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR);
+      endcase
+      end_run_finish(label, scene[0], push_at, t, reference_final);
+      case (kind)
+        0: begin
+          reg_read(REG_IRQ_STATUS, value);
+          if (value[1]) fail($sformatf("%s: IRQ_STATUS %h after a clean job", label, value));
+          changed = !value[0];
+        end
+        1: begin
+          if (value != prior.jobs && value != prior.jobs + 1)
+            fail($sformatf("%s: %0d, before the job %0d", label, value, prior.jobs));
+          changed = (value == prior.jobs + 1);
+        end
+        default: begin
+          reg_read(REG_JOBS_DONE, value);
+          if (value > 1) fail($sformatf("%s: JOBS_DONE %0d afterwards", label, value));
+          changed = (value == 0);
+        end
+      endcase
+      if (prev && !changed) fail($sformatf("%s: the outcome went back", label));
+      if (changed && !prev) begin
+        case (kind)
+          0: end_w1c = t - 1;
+          1: end_read = t - 1;
+          default: end_clear = t;
+        endcase
+      end
+      prev = changed;
+      reg_write(REG_IRQ_STATUS, 32'h3);
+    end
+    if (!prev) fail($sformatf("kind %0d: no change of outcome from cycle %0d to %0d", kind, first_t, last_t));
+  end
+  $display("end requests: job end in cycle %0d by the W1C, %0d by the read, %0d by COUNT_CLEAR", end_w1c,
+           end_read, end_clear);
+  if (end_w1c != end_clear || (end_read != end_clear && end_read != end_clear + 1))
+    fail($sformatf("end requests: the job ends in cycle %0d by the W1C, %0d by the read, %0d by COUNT_CLEAR",
+                   end_w1c, end_read, end_clear));
+  end_cycle = end_clear;
+  if (end_cycle < reference_b || end_cycle > reference_irq)
+    fail($sformatf("end requests: job end in cycle %0d, outside the final response %0d to o_irq %0d",
+                   end_cycle, reference_b, reference_irq));
+
+  // PUSH with one and with two jobs queued
+  for (int queued = 1; queued <= 2; queued++) begin
+    refused_last = 1'b1;
+    for (int t = first_t; t <= last_t; t++) begin
+      string label = $sformatf("PUSH in cycle %0d with %0d queued", t, queued);
+      lh_aoa_scene jobs[$];
+      lh_aoa_scene pushed = scene[queued + 1];
+      longint push_at;
+      logic slverr;
+      bit accepted;
+      longint order[$];
+      for (int j = 0; j <= queued; j++) jobs.push_back(scene[j]);
+      end_run_start(jobs, pushed, prior, push_at);
+      end_run_wait(label, push_at, t, late);
+      u_apb.write(REG_CTRL, 32'h1 << CTRL_PUSH, slverr);
+      end_run_finish(label, scene[0], push_at, t, reference_final);
+      accepted = !slverr;
+      if (queued == 1 && !accepted) fail($sformatf("%s: refused", label));
+      if (queued == 2 && !accepted && t >= end_cycle + 4) fail($sformatf("%s: refused", label));
+      if (queued == 2 && accepted && t <= end_cycle + 1) fail($sformatf("%s: accepted", label));
+      if (queued == 2 && !accepted && !refused_last) fail($sformatf("%s: refused after an accepted one", label));
+      refused_last = !accepted;
+
+      // Every job that ran, bit for bit and in push order
+      if (accepted) jobs.push_back(pushed);
+      else check_never_ran(label, pushed);
+      foreach (jobs[j]) begin
+        model.run(jobs[j].job, jobs[j].image, jobs[j].image);
+        check_job($sformatf("%s, job %0d", label, j), jobs[j], model, prior, 0, 0);
+        order.push_back(first_ar_at(jobs[j].job.list));
+        if (j > 0 && order[j] <= order[j-1]) fail($sformatf("%s: job %0d started before job %0d", label, j, j - 1));
+      end
+      read_counters(after);
+      if (after.jobs - prior.jobs != 32'(jobs.size()))
+        fail($sformatf("%s: JOBS_DONE grew by %0d for %0d", label, after.jobs - prior.jobs, jobs.size()));
+      check_reg(REG_STATUS, 32'h1, {label, ": STATUS"});
+      if (queued == 2) $display("%s: %s", label, accepted ? "accepted" : "refused");
+      reg_write(REG_IRQ_STATUS, 32'h3);
+    end
+  end
+endtask
+
+// Writes that the state of their setup cycle would refuse, cut by a reset in
+// their access phase: PUSH with two jobs queued, and CFG while a job runs.
+// Each completes after the reset as a new transfer and is accepted. The PUSH
+// pushes the job registers as reset left them, a job that reads its headers
+// at address 0 and fails the header check. Neither the interrupted job nor
+// the two queued jobs make a burst after the reset, and the counters count
+// from 0.
+function automatic void check_no_bursts(string label, lh_aoa_scene scene);
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    longint unsigned addr = 64'(u_mem.burst_addr(i));
+    if (is_header(scene.job, addr) || scene.owns_element(addr) ||
+        (addr >= scene.job.list && addr < scene.job.list + 64 + 16 * ENTRY_MAX) ||
+        (addr >= scene.job.result && addr < scene.job.result + 64 + 16 * ENTRY_MAX))
+      fail($sformatf("%s: burst at %h after the reset", label, addr));
+  end
+endfunction
+
+task automatic test_reset_busy();
+  lh_aoa_model model = new();
+  lh_aoa_scene scene[5];
+  lh_aoa_scene blank = new_scene(5);
+  counters_t zero = '{default: 0};
+  logic [31:0] status;
+
+  foreach (scene[j]) scene[j] = small_scene(j, (j == 0 || j == 3) ? 20 : 6);
+  foreach (scene[j]) load(scene[j]);
+  blank.job.list = 0;
+  blank.job.result = 0;
+  for (int s = 0; s < NUM_SRC; s++) begin
+    blank.job.row_base[s] = 0;
+    blank.job.header[s] = 0;
+  end
+
+  // PUSH with a full queue
+  write_tables(scene[0].job);
+  for (int j = 0; j < 3; j++) begin
+    write_job_registers(scene[j].job);
+    push();
+  end
+  `POLL(w_beats.size() >= 4 + 4)
+  reg_read(REG_STATUS, status);
+  if (status != ((32'h2 << STATUS_QUEUED_LSB) | (32'h1 << STATUS_BUSY)))
+    fail($sformatf("reset busy: STATUS %h before the reset, expected a job running and two queued", status));
+  fork
+    begin
+      @(negedge rst_n);
+      clear_bursts();
+      watch_clear();
+    end
+  join_none
+  apb_reset_case("PUSH cut by a reset with two jobs queued", 1'b1, REG_CTRL, 32'h1 << CTRL_PUSH, 3, 3, 2, 1'b0);
+  reg_write(REG_IRQ_ENABLE, 32'h3);
+  wait_idle("reset busy, PUSH");
+  model.run(blank.job, blank.image, blank.image);
+  check_job("job of the registers after reset", blank, model, zero);
+  for (int j = 0; j < 3; j++) check_no_bursts($sformatf("job %0d before the reset", j), scene[j]);
+
+  // CFG while a job runs
+  write_job_registers(scene[3].job);
+  push();
+  `POLL(w_beats.size() >= 4 + 4)
+  fork
+    begin
+      @(negedge rst_n);
+      clear_bursts();
+      watch_clear();
+    end
+  join_none
+  apb_reset_case("CFG write cut by a reset while a job runs", 1'b1, REG_CFG, 32'h1 << CFG_CAL_EN, 3, 2, 2);
+  reg_write(REG_IRQ_ENABLE, 32'h3);
+  write_job_registers(scene[4].job);
+  push();
+  wait_idle("reset busy, CFG");
+  scene[4].job.cal_en = 1'b1;
+  model.run(scene[4].job, scene[4].image, scene[4].image);
+  check_job("job with CFG from across the reset", scene[4], model, zero);
+  check_no_bursts("job running at the second reset", scene[3]);
+endtask
+
+// ABORT after an error response that the job has already taken: failed
+// result entry writes, a failed opening header write, and a failed second
+// read of the list header while the other four headers are still out on slow
+// memory. The aborted job's final header must carry AXI_ERROR with ABORTED,
+// and AXI_ERRORS counts each burst that got an error response.
+function automatic int error_bursts();
+  int count = 0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) if (u_mem.burst_resp(i) != 2'b00) count++;
+  return count;
+endfunction
+
+function automatic bit writes_done_in(longint unsigned lo, longint unsigned hi);
+  bit any = 1'b0;
+  for (int i = 0; i < u_mem.num_bursts(); i++) begin
+    longint unsigned addr = 64'(u_mem.burst_addr(i));
+    longint unsigned last = addr + 16 * (64'(u_mem.burst_len(i)) + 1);
+    if (!u_mem.burst_write(i) || last <= lo || addr >= hi) continue;
+    if (!u_mem.burst_done(i)) return 1'b0;
+    any = 1'b1;
+  end
+  return any;
+endfunction
+
+task automatic test_abort_errors();
+  lh_aoa_model model = new();
+  string names[3] = '{"entry writes", "opening header write", "second list header read"};
+  int slot = 0;
+
+  foreach (names[k]) begin
+    string label = {"abort after failed ", names[k]};
+    lh_aoa_scene scene = small_scene(slot++, 24);
+    lh_aoa_scene queued = small_scene(slot++, 3);
+    lh_aoa_scene clean = small_scene(slot++, 5);
+    longint unsigned hdr = scene.job.result;
+    counters_t prior;
+    counters_t after;
+
+    clear_errors(model);
+    read_counters(prior);
+    load(scene);
+    load(queued);
+    clear_bursts();
+    u_mem.set_latency(60, 80);
+    case (k)
+      0: u_mem.add_error_range(hdr + 64 + 16 * 2, hdr + 64 + 16 * 4, 2'b10, 1'b1, 1'b0);
+      1: u_mem.add_error_range(hdr, hdr + 64, 2'b10, 1'b1, 1'b0);
+      default: u_mem.set_latency(60, 60);
+    endcase
+    write_job_registers(scene.job);
+    write_tables(scene.job);
+    push();
+    write_job_registers(queued.job);
+    push();
+    case (k)
+      0: `POLL(writes_done_in(hdr + 64 + 16 * 2, hdr + 64 + 16 * 4) && w_beats.size() >= 4 + 6)
+      1: begin
+        `POLL(writes_done_at(hdr) >= 1)
+        u_mem.clear_error_ranges();
+        `POLL(w_beats.size() >= 4 + 2)
+      end
+      default: begin
+        `POLL(reads_done_at(scene.job.list) >= 1)
+        u_mem.add_error_range(scene.job.list, scene.job.list + 64, 2'b10, 1'b0, 1'b1);
+        `POLL(reads_done_at(scene.job.list) >= 2)
+      end
+    endcase
+    if (k == 2 && reads_done_at(scene.job.header[3]) >= 2) fail($sformatf("%s: the second read is over", label));
+    if (k != 2 && u_mem.outstanding(0) == 0) fail($sformatf("%s: no read outstanding", label));
+    reg_write(REG_CTRL, 32'h1 << CTRL_ABORT);
+    wait_idle(label);
+    u_mem.clear_error_ranges();
+    check_abort(label, scene, queued, model, prior, 1'b1, F_AXI_ERROR);
+    read_counters(after);
+    if (after.axi_errors - prior.axi_errors != 32'(error_bursts()))
+      fail($sformatf("%s: AXI_ERRORS grew by %0d for %0d bursts with an error response", label,
+                     after.axi_errors - prior.axi_errors, error_bursts()));
+    if (error_bursts() == 0) fail($sformatf("%s: no error response", label));
+    u_mem.set_latency(2, 20);
+    run_job({label, ", next job"}, clean, model);
+  end
+endtask
+
 task automatic run_test(string name);
   case (name)
     "aoa_scene": test_scene();
@@ -946,6 +1659,11 @@ task automatic run_test(string name);
     "aoa_fit_axes": test_fit_axes();
     "aoa_abort_late": test_abort_late();
     "aoa_reset_apb": test_reset_apb();
+    "aoa_abort_drain": test_abort_drain();
+    "aoa_abort_edge": test_abort_edge();
+    "aoa_end_requests": test_end_requests();
+    "aoa_reset_busy": test_reset_busy();
+    "aoa_abort_errors": test_abort_errors();
     default: fail({"unknown test ", name});
   endcase
 endtask
