@@ -242,9 +242,20 @@ Kalman tracker
 * The sweeps of the simultaneous requests (``trk_simul_*``) use one memory
   timing and one small table, and they find each boundary at the ports.
   ``i_test_en`` is checked only by results (``trk_test_en``), because the
-  clock gate cannot be seen at the ports. The W1C of a bit already set, the
-  W1C of ``ERROR`` and ``CLEAR_DONE``, reads of other counters than
-  ``JOBS_DONE`` and ``COUNT_CLEAR`` against ``AXI_ERRORS`` are not swept.
+  clock gate cannot be seen at the ports. The W1C of a bit already set,
+  reads of other counters than ``JOBS_DONE`` and ``COUNT_CLEAR`` against
+  ``AXI_ERRORS`` are not swept.
+* The specification does not say whether a track clear still runs in the
+  cycle it raises ``CLEAR_DONE``, as a job does in the cycle it ends. So
+  ``trk_simul_w1c`` only requires a W1C of ``CLEAR_DONE`` to keep the bit up
+  to the last setup cycle whose ``STATUS`` shows ``CLEARING``, and to clear it
+  once ``o_irq`` has risen. The block keeps the bit for a W1C whose access
+  cycle is that last ``CLEARING`` cycle, the job's rule.
+* In ``tb_trk`` the direct APB driver takes the bus in the same time step as
+  the host's access edge when it is called straight after a host transfer,
+  and the block then misses that access. A lost ``IRQ_ENABLE`` write showed
+  it, so ``trk_simul_w1c`` waits half a cycle first. The older tests that
+  call the driver straight after a host write were not reviewed for it.
 * An ``ABORT`` in the cycle a job starts or ends may now meet the start or
   finish pulse at the units, and the assertion that kept them apart is gone.
   The sweeps pass through both cycles and the writer and association proofs

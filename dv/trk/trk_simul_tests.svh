@@ -21,7 +21,9 @@ typedef enum {
   SW_ABORT_FINAL,
   SW_STATUS_END,
   SW_CLEAR_END,
-  SW_ID_NEXT_END
+  SW_ID_NEXT_END,
+  SW_W1C_HEADER_ERROR,
+  SW_W1C_ENTRY_ERROR
 } sweep_kind_e;
 
 // Port events of one run, as edges after the release of reset, 0 when unseen
@@ -178,7 +180,7 @@ function automatic int required(sweep_kind_e kind, longint setup,
       if (setup > p.next_ar) return 1;
     end
     SW_PUSH_ONE: return 0;
-    SW_W1C, SW_COUNT_READ: begin
+    SW_W1C, SW_COUNT_READ, SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR: begin
       if (setup <= p.final_b) return 0;
       if (setup > p.irq) return 1;
     end
@@ -211,6 +213,7 @@ function automatic apb_op_t swept_access(sweep_kind_e kind);  /*verilator no_inl
   case (kind)
     SW_PUSH_FULL, SW_PUSH_ONE: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_PUSH);
     SW_W1C: return apb_op(1'b1, REG_IRQ_STATUS, IRQ_JOB_DONE);
+    SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR: return apb_op(1'b1, REG_IRQ_STATUS, IRQ_ERROR);
     SW_COUNT_READ: return apb_op(1'b0, REG_JOBS_DONE);
     SW_COUNT_CLEAR: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR);
     SW_CFG_START: return apb_op(1'b1, REG_P0_RANGE, 32'(SWEEP_P0_RANGE));
@@ -283,11 +286,20 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
   clear_bursts();
   watch_clear();
   read_counters(prior);
+  if (kind == SW_W1C_ENTRY_ERROR)
+    u_mem.add_error_range(jobs[1].track + HDR_BYTES, jobs[1].track + HDR_BYTES + 16, 2'b10, 1'b1,
+                          1'b0);
   for (int j = 1; j <= queued + 1; j++) begin
     write_job_registers(jobs[j]);
     push();
   end
   if (kind inside {SW_PUSH_FULL, SW_PUSH_ONE}) write_job_registers(jobs[queued+2]);
+
+  // The final header of A fails once its opening header is answered
+  if (kind == SW_W1C_HEADER_ERROR) begin
+    `POLL(writes_done_at(jobs[1].track) >= 1)
+    u_mem.add_error_range(jobs[1].track, jobs[1].track + HDR_BYTES, 2'b10, 1'b1, 1'b0);
+  end
 
   // Access, or the events alone
   if (probe) begin
@@ -307,6 +319,7 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
                      (apb_setups.size() == 0) ? 0 : apb_setups[$] - restart_cycle, setup));
   end
   wait_idle(label);
+  u_mem.clear_error_ranges();
   ev = sweep_events(jobs[1], jobs[2]);
   if (probe) return;
   if (reference(kind, p) < setup && reference(kind, ev) != reference(kind, p))
@@ -336,7 +349,10 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
       if (after.jobs - prior.jobs != 32'(last - op.slverr))
         fail($sformatf("%s: JOBS_DONE grew by %0d", label, after.jobs - prior.jobs));
     end
-    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR: begin
+    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR, SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR: begin
+      bit error_end = kind inside {SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR};
+      d.final_write_error = (kind == SW_W1C_HEADER_ERROR);
+      d.entry_write_error = (kind == SW_W1C_ENTRY_ERROR);
       outs[1] = model_job(model, lists[1]);
       check_job({label, ": job"}, jobs[1], lists[1], outs[1], model, prior, d);
       if (op.slverr) fail($sformatf("%s: PSLVERR", label));
@@ -345,6 +361,16 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
         outcome = (value == IRQ_JOB_DONE) ? 0 : (value == 0) ? 1 : -1;
         if (outcome < 0) fail($sformatf("%s: IRQ_STATUS %h", label, value));
         if (irq !== (outcome == 0)) fail($sformatf("%s: o_irq %b with IRQ_STATUS %h", label, irq, value));
+      end else if (error_end) begin
+        outcome = (value == (IRQ_JOB_DONE | IRQ_ERROR)) ? 0 : (value == IRQ_JOB_DONE) ? 1 : -1;
+        if (outcome < 0) fail($sformatf("%s: IRQ_STATUS %h", label, value));
+        if (irq !== 1'b1) fail($sformatf("%s: o_irq %b with JOB_DONE pending", label, irq));
+        if (after.axi_errors != prior.axi_errors + 1)
+          fail($sformatf("%s: AXI_ERRORS grew by %0d for one failed burst", label,
+                         after.axi_errors - prior.axi_errors));
+        check_reg(REG_LAST_FLAGS, {15'h0, d.final_write_error,
+                                   16'(outs[1].final_hdr[TW_FLAGS] | (d.entry_write_error ? F_AXI_ERROR : 0))},
+                  {label, ": LAST_FLAGS"});
       end else if (value != IRQ_JOB_DONE) begin
         fail($sformatf("%s: IRQ_STATUS %h", label, value));
       end
@@ -478,6 +504,8 @@ function automatic string sweep_name(sweep_kind_e kind);  /*verilator no_inline_
     SW_PUSH_FULL: return "push_two_queued";
     SW_PUSH_ONE: return "push_one_queued";
     SW_W1C: return "w1c_job_done";
+    SW_W1C_HEADER_ERROR: return "w1c_error_header";
+    SW_W1C_ENTRY_ERROR: return "w1c_error_entry";
     SW_COUNT_READ: return "count_read";
     SW_COUNT_CLEAR: return "count_clear";
     SW_ABORT_END: return "abort_end";
@@ -518,7 +546,8 @@ task automatic sweep(sweep_kind_e kind, output int boundary);  /*verilator no_in
       lo = -5;
       hi = 4;
     end
-    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR, SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END: begin
+    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR, SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END,
+        SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR: begin
       lo = -3;
       hi = int'(p.irq - p.final_b) + 3;
     end
@@ -587,6 +616,124 @@ task automatic test_simul_irq();  /*verilator no_inline_task*/
   sweep(SW_COUNT_CLEAR, clear);
   if (w1c != clear + 1)
     fail($sformatf("W1C boundary at %0d, COUNT_CLEAR boundary at %0d", w1c, clear));
+  default_memory();
+endtask
+
+// TRACK_CLEAR with its setup phase at edge start, then a STATUS read or a
+// W1C of CLEAR_DONE with its setup phase at start + offset, on an empty
+// table. The o_irq rise is given from start, 0 when unseen.
+task automatic clear_and_access(apb_op_t access, int offset, output apb_op_t done,
+                                output longint rise,
+                                output logic [31:0] irq_status);  /*verilator no_inline_task*/
+  apb_op_t ops[$];
+  longint start;
+
+  // The host returns at its access edge, and the direct driver taking the
+  // bus in that time step would hide the access from the block, so we let
+  // half a cycle pass first.
+  @(negedge clk);
+  watch_clear();
+  ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
+  if (offset == 2) ops.push_back(access);
+  direct_transfers(ops);
+  start = (apb_setups.size() > 0) ? apb_setups[0] : 0;
+  if (ops[0].slverr) fail($sformatf("clear at %0d: TRACK_CLEAR refused", offset));
+  if (offset > 2) begin
+    ops.delete();
+    ops.push_back(access);
+    repeat (offset - 3) @(posedge clk);
+    direct_transfers(ops);
+  end
+  done = ops[$];
+  if (apb_setups.size() != 2 || apb_setups[1] - apb_setups[0] != offset)
+    fail($sformatf("clear at %0d: access not placed at that offset", offset));
+  repeat (40) @(posedge clk);
+  rise = (irq_rises.size() > 0) ? irq_rises[0] - start : 0;
+  reg_read(REG_IRQ_STATUS, irq_status);
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+endtask
+
+// The clear runs in every setup cycle whose STATUS shows CLEARING, so it
+// ends no earlier than the last of them, and a W1C whose access cycle is no
+// later must leave CLEAR_DONE set. A W1C set up after o_irq rose must clear
+// it. In between we only ask for one change of outcome.
+task automatic w1c_clear_done();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  apb_op_t op;
+  longint rise;
+  longint first_rise = 0;
+  logic [31:0] value;
+  int last_clearing = 0;
+  int boundary = 0;
+  int previous = -1;
+  int changes = 0;
+  string text = "";
+
+  sweep_restart(model);
+
+  // STATUS behind the clear
+  for (int offset = 2; offset < 40; offset++) begin
+    clear_and_access(apb_op(1'b0, REG_STATUS), offset, op, rise, value);
+    if (first_rise == 0) first_rise = rise;
+    if (rise == 0 || rise != first_rise)
+      fail($sformatf("clear, STATUS at %0d: o_irq rose at %0d, first at %0d", offset, rise,
+                     first_rise));
+    if (value != IRQ_CLEAR_DONE) fail($sformatf("clear, STATUS at %0d: IRQ_STATUS %h", offset, value));
+    if (op.rdata == (32'h1 << STATUS_CLEARING)) begin
+      if (last_clearing != offset - 1 && offset > 2)
+        fail($sformatf("clear, STATUS at %0d: CLEARING again after IDLE", offset));
+      last_clearing = offset;
+    end else if (op.rdata != (32'h1 << STATUS_IDLE)) begin
+      fail($sformatf("clear, STATUS at %0d: %h", offset, op.rdata));
+    end
+    if (op.rdata[STATUS_IDLE] && offset > first_rise + 1) break;
+  end
+  $display("clear: CLEARING read up to %0d after the TRACK_CLEAR setup, o_irq rose at %0d",
+           last_clearing, first_rise);
+
+  // W1C of CLEAR_DONE behind the clear
+  for (int offset = 2; offset <= first_rise + 3; offset++) begin
+    int outcome;
+    clear_and_access(apb_op(1'b1, REG_IRQ_STATUS, IRQ_CLEAR_DONE), offset, op, rise, value);
+    if (op.slverr) fail($sformatf("clear, W1C at %0d: PSLVERR", offset));
+    if (rise != first_rise)
+      fail($sformatf("clear, W1C at %0d: o_irq rose at %0d, first at %0d", offset, rise, first_rise));
+    outcome = (value == IRQ_CLEAR_DONE) ? 0 : (value == 0) ? 1 : -1;
+    if (outcome < 0) fail($sformatf("clear, W1C at %0d: IRQ_STATUS %h", offset, value));
+    if (offset + 1 <= last_clearing && outcome != 0)
+      fail($sformatf("clear, W1C at %0d: CLEAR_DONE cleared, the clear ran up to %0d", offset,
+                     last_clearing));
+    if (offset > first_rise && outcome != 1)
+      fail($sformatf("clear, W1C at %0d: CLEAR_DONE kept, o_irq rose at %0d", offset, first_rise));
+    if (previous >= 0 && outcome != previous) begin
+      changes++;
+      boundary = offset;
+    end
+    previous = outcome;
+    text = {text, $sformatf(" %0d:%0d", offset, outcome)};
+  end
+  $display("SW_W1C_CLEAR_DONE outcomes by offset:%s", text);
+  if (changes != 1) fail($sformatf("clear, W1C: %0d changes of outcome", changes));
+  $display("MEASURE trk_sweep_w1c_clear_done boundary %0d after the TRACK_CLEAR setup, %0d after the last CLEARING, %0d after o_irq",
+           boundary, boundary - last_clearing, boundary - first_rise);
+endtask
+
+// JOB_DONE and ERROR are raised together when the job ends, so the W1C of
+// ERROR at the end of a job whose final header write fails, or one of its
+// entry writes, changes outcome where the W1C of JOB_DONE does. Then the
+// W1C of CLEAR_DONE behind a track clear.
+task automatic test_simul_w1c();  /*verilator no_inline_task*/
+  int job_done;
+  int header_error;
+  int entry_error;
+  sweep_memory();
+  sweep(SW_W1C, job_done);
+  sweep(SW_W1C_HEADER_ERROR, header_error);
+  sweep(SW_W1C_ENTRY_ERROR, entry_error);
+  if (header_error != job_done || entry_error != job_done)
+    fail($sformatf("W1C boundary of JOB_DONE at %0d, of ERROR at %0d (final header) and %0d (entry)",
+                   job_done, header_error, entry_error));
+  w1c_clear_done();
   default_memory();
 endtask
 

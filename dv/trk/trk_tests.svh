@@ -2090,6 +2090,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_simul_clear": test_simul_clear();
     "trk_simul_idle": test_simul_idle();
     "trk_simul_abort_phases": test_simul_abort_phases();
+    "trk_simul_w1c": test_simul_w1c();
     "trk_test_en": test_test_en();
     "trk_reset_apb": test_reset_apb();
     default: fail({"unknown test ", name});
