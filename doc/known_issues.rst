@@ -242,9 +242,14 @@ Kalman tracker
 * The sweeps of the simultaneous requests (``trk_simul_*``) use one memory
   timing and one small table, and they find each boundary at the ports.
   ``i_test_en`` is checked only by results (``trk_test_en``), because the
-  clock gate cannot be seen at the ports. The W1C of a bit already set,
-  reads of other counters than ``JOBS_DONE`` and ``COUNT_CLEAR`` against
-  ``AXI_ERRORS`` are not swept.
+  clock gate cannot be seen at the ports. The W1C of a bit already set and
+  ``COUNT_CLEAR`` against ``AXI_ERRORS`` are not swept. No test reaches a
+  counter's wrap from 2^32 - 1 to 0, because no counter can be preset and
+  the fastest, ``BUSY_CYCLES``, needs 2^32 clocks.
+* The specification does not say in which cycle ``AXI_ERRORS`` counts a
+  failed burst, at its response or when its job ends.
+  ``trk_simul_counts`` therefore reads it only across a failed final header
+  write, whose response ends the job, so both readings give the same cycle.
 * The specification does not say whether a track clear still runs in the
   cycle it raises ``CLEAR_DONE``, as a job does in the cycle it ends. So
   ``trk_simul_w1c`` only requires a W1C of ``CLEAR_DONE`` to keep the bit up

@@ -23,7 +23,11 @@ typedef enum {
   SW_CLEAR_END,
   SW_ID_NEXT_END,
   SW_W1C_HEADER_ERROR,
-  SW_W1C_ENTRY_ERROR
+  SW_W1C_ENTRY_ERROR,
+  SW_BIRTHS_READ,
+  SW_DELETIONS_READ,
+  SW_REFUSED_READ,
+  SW_AXI_ERRORS_READ
 } sweep_kind_e;
 
 // Port events of one run, as edges after the release of reset, 0 when unseen
@@ -43,6 +47,9 @@ typedef struct {
 } sweep_point_t;
 
 longint restart_cycle = 0;
+
+// Targets added to every sweep list, to fill the table
+int sweep_fill = 0;
 
 function automatic void sweep_memory();  /*verilator no_inline_task*/
   u_mem.set_latency(SWEEP_LATENCY, SWEEP_LATENCY);
@@ -73,11 +80,14 @@ endtask
 
 // Lists of fixed content and time stamps. Job 0 starts six tracks, job 1
 // keeps four, loses two and starts two, and the later jobs start one more
-// each.
+// each. With a fill of 58 job 0 fills the table, and job 1 has three
+// candidates for two free slots.
 function automatic lh_trk_job_in sweep_list(int job);  /*verilator no_inline_task*/
   lh_trk_job_in in = new_list(100 + job, SWEEP_TIME + 64'(job) * 64'd1_000_000);
   int kept = (job == 0) ? 6 : 4;
   for (int i = 0; i < kept; i++) add_entry(in, 10 + 6 * i, 0, 1.0e6 + 1000.0 * i);
+  for (int i = 0; i < sweep_fill; i++) add_entry(in, 160 + 3 * (i % 29), 16 + 16 * (i / 29), 5.0e5);
+  if (job >= 1 && sweep_fill > 0) add_entry(in, 200, 0, 2.0e5);
   if (job >= 1) begin
     add_entry(in, 100, 40, 3.0e5);
     add_entry(in, 110, 40, 3.1e5);
@@ -180,7 +190,8 @@ function automatic int required(sweep_kind_e kind, longint setup,
       if (setup > p.next_ar) return 1;
     end
     SW_PUSH_ONE: return 0;
-    SW_W1C, SW_COUNT_READ, SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR: begin
+    SW_W1C, SW_COUNT_READ, SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR, SW_BIRTHS_READ,
+        SW_DELETIONS_READ, SW_REFUSED_READ, SW_AXI_ERRORS_READ: begin
       if (setup <= p.final_b) return 0;
       if (setup > p.irq) return 1;
     end
@@ -215,6 +226,10 @@ function automatic apb_op_t swept_access(sweep_kind_e kind);  /*verilator no_inl
     SW_W1C: return apb_op(1'b1, REG_IRQ_STATUS, IRQ_JOB_DONE);
     SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR: return apb_op(1'b1, REG_IRQ_STATUS, IRQ_ERROR);
     SW_COUNT_READ: return apb_op(1'b0, REG_JOBS_DONE);
+    SW_BIRTHS_READ: return apb_op(1'b0, REG_BIRTHS);
+    SW_DELETIONS_READ: return apb_op(1'b0, REG_DELETIONS);
+    SW_REFUSED_READ: return apb_op(1'b0, REG_REFUSED);
+    SW_AXI_ERRORS_READ: return apb_op(1'b0, REG_AXI_ERRORS);
     SW_COUNT_CLEAR: return apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_COUNT_CLEAR);
     SW_CFG_START: return apb_op(1'b1, REG_P0_RANGE, 32'(SWEEP_P0_RANGE));
     SW_STATUS_END: return apb_op(1'b0, REG_STATUS);
@@ -296,7 +311,7 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
   if (kind inside {SW_PUSH_FULL, SW_PUSH_ONE}) write_job_registers(jobs[queued+2]);
 
   // The final header of A fails once its opening header is answered
-  if (kind == SW_W1C_HEADER_ERROR) begin
+  if (kind inside {SW_W1C_HEADER_ERROR, SW_AXI_ERRORS_READ}) begin
     `POLL(writes_done_at(jobs[1].track) >= 1)
     u_mem.add_error_range(jobs[1].track, jobs[1].track + HDR_BYTES, 2'b10, 1'b1, 1'b0);
   end
@@ -349,9 +364,10 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
       if (after.jobs - prior.jobs != 32'(last - op.slverr))
         fail($sformatf("%s: JOBS_DONE grew by %0d", label, after.jobs - prior.jobs));
     end
-    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR, SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR: begin
-      bit error_end = kind inside {SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR};
-      d.final_write_error = (kind == SW_W1C_HEADER_ERROR);
+    SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR, SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR, SW_BIRTHS_READ,
+        SW_DELETIONS_READ, SW_REFUSED_READ, SW_AXI_ERRORS_READ: begin
+      bit error_end = kind inside {SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR, SW_AXI_ERRORS_READ};
+      d.final_write_error = kind inside {SW_W1C_HEADER_ERROR, SW_AXI_ERRORS_READ};
       d.entry_write_error = (kind == SW_W1C_ENTRY_ERROR);
       outs[1] = model_job(model, lists[1]);
       check_job({label, ": job"}, jobs[1], lists[1], outs[1], model, prior, d);
@@ -362,9 +378,11 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
         if (outcome < 0) fail($sformatf("%s: IRQ_STATUS %h", label, value));
         if (irq !== (outcome == 0)) fail($sformatf("%s: o_irq %b with IRQ_STATUS %h", label, irq, value));
       end else if (error_end) begin
-        outcome = (value == (IRQ_JOB_DONE | IRQ_ERROR)) ? 0 : (value == IRQ_JOB_DONE) ? 1 : -1;
-        if (outcome < 0) fail($sformatf("%s: IRQ_STATUS %h", label, value));
-        if (irq !== 1'b1) fail($sformatf("%s: o_irq %b with JOB_DONE pending", label, irq));
+        if (kind != SW_AXI_ERRORS_READ)
+          outcome = (value == (IRQ_JOB_DONE | IRQ_ERROR)) ? 0 : (value == IRQ_JOB_DONE) ? 1 : -1;
+        else if (value != (IRQ_JOB_DONE | IRQ_ERROR)) outcome = -1;
+        if (outcome < 0 && kind != SW_AXI_ERRORS_READ) fail($sformatf("%s: IRQ_STATUS %h", label, value));
+        if (value == 0 || irq !== 1'b1) fail($sformatf("%s: o_irq %b, IRQ_STATUS %h", label, irq, value));
         if (after.axi_errors != prior.axi_errors + 1)
           fail($sformatf("%s: AXI_ERRORS grew by %0d for one failed burst", label,
                          after.axi_errors - prior.axi_errors));
@@ -378,6 +396,21 @@ task automatic sweep_run(sweep_kind_e kind, bit probe, int offset, sweep_events_
         outcome = (op.rdata == prior.jobs) ? 0 : (op.rdata == prior.jobs + 1) ? 1 : -1;
         if (outcome < 0)
           fail($sformatf("%s: JOBS_DONE read %0d, before the job %0d", label, op.rdata, prior.jobs));
+      end
+      if (kind inside {SW_BIRTHS_READ, SW_DELETIONS_READ, SW_REFUSED_READ, SW_AXI_ERRORS_READ}) begin
+        logic [31:0] start_value;
+        logic [31:0] grown;
+        case (kind)
+          SW_BIRTHS_READ: {start_value, grown} = {prior.births, outs[1].final_hdr[TW_BIRTHS]};
+          SW_DELETIONS_READ: {start_value, grown} = {prior.deletions, outs[1].final_hdr[TW_DELETIONS]};
+          SW_REFUSED_READ: {start_value, grown} = {prior.refused, outs[1].final_hdr[TW_REFUSED]};
+          default: {start_value, grown} = {prior.axi_errors, 32'd1};
+        endcase
+        if (grown == 0) fail($sformatf("%s: the job adds nothing to the counter", label));
+        outcome = (op.rdata == start_value) ? 0 : (op.rdata == start_value + grown) ? 1 : -1;
+        if (outcome < 0)
+          fail($sformatf("%s: read %0d, start_value the job %0d, after it %0d", label, op.rdata, start_value,
+                         start_value + grown));
       end
       if (kind == SW_COUNT_CLEAR) begin
         bit zero = after.jobs == 0 && after.births == 0 && after.deletions == 0 &&
@@ -506,6 +539,10 @@ function automatic string sweep_name(sweep_kind_e kind);  /*verilator no_inline_
     SW_W1C: return "w1c_job_done";
     SW_W1C_HEADER_ERROR: return "w1c_error_header";
     SW_W1C_ENTRY_ERROR: return "w1c_error_entry";
+    SW_BIRTHS_READ: return "births_read";
+    SW_DELETIONS_READ: return "deletions_read";
+    SW_REFUSED_READ: return "refused_read";
+    SW_AXI_ERRORS_READ: return "axi_errors_read";
     SW_COUNT_READ: return "count_read";
     SW_COUNT_CLEAR: return "count_clear";
     SW_ABORT_END: return "abort_end";
@@ -547,7 +584,8 @@ task automatic sweep(sweep_kind_e kind, output int boundary);  /*verilator no_in
       hi = 4;
     end
     SW_W1C, SW_COUNT_READ, SW_COUNT_CLEAR, SW_STATUS_END, SW_CLEAR_END, SW_ID_NEXT_END,
-        SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR: begin
+        SW_W1C_HEADER_ERROR, SW_W1C_ENTRY_ERROR, SW_BIRTHS_READ, SW_DELETIONS_READ, SW_REFUSED_READ,
+        SW_AXI_ERRORS_READ: begin
       lo = -3;
       hi = int'(p.irq - p.final_b) + 3;
     end
@@ -734,6 +772,37 @@ task automatic test_simul_w1c();  /*verilator no_inline_task*/
     fail($sformatf("W1C boundary of JOB_DONE at %0d, of ERROR at %0d (final header) and %0d (entry)",
                    job_done, header_error, entry_error));
   w1c_clear_done();
+  default_memory();
+endtask
+
+// BIRTHS, DELETIONS and REFUSED add their job's counts when it ends, as
+// JOBS_DONE counts it, so a read of each changes outcome where a read of
+// JOBS_DONE does. REFUSED is swept on a full table, against JOBS_DONE on the
+// same lists. AXI_ERRORS is read across the end of a job whose final header
+// write fails, its only failed burst.
+task automatic test_simul_counts();  /*verilator no_inline_task*/
+  int jobs;
+  int births;
+  int deletions;
+  int axi_errors;
+  int jobs_full;
+  int refused;
+  sweep_memory();
+  sweep(SW_COUNT_READ, jobs);
+  sweep(SW_BIRTHS_READ, births);
+  sweep(SW_DELETIONS_READ, deletions);
+  sweep(SW_AXI_ERRORS_READ, axi_errors);
+  sweep_fill = 58;
+  sweep(SW_COUNT_READ, jobs_full);
+  sweep(SW_REFUSED_READ, refused);
+  sweep_fill = 0;
+  if (births != jobs || deletions != jobs)
+    fail($sformatf("read boundary of JOBS_DONE at %0d, of BIRTHS at %0d, of DELETIONS at %0d", jobs,
+                   births, deletions));
+  if (refused != jobs_full)
+    fail($sformatf("read boundary on the full table of JOBS_DONE at %0d, of REFUSED at %0d",
+                   jobs_full, refused));
+  $display("MEASURE trk_sweep_axi_errors_read boundary %0d, JOBS_DONE at %0d", axi_errors, jobs);
   default_memory();
 endtask
 

@@ -2091,6 +2091,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_simul_idle": test_simul_idle();
     "trk_simul_abort_phases": test_simul_abort_phases();
     "trk_simul_w1c": test_simul_w1c();
+    "trk_simul_counts": test_simul_counts();
     "trk_test_en": test_test_en();
     "trk_reset_apb": test_reset_apb();
     default: fail({"unknown test ", name});
