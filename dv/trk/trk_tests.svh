@@ -1972,6 +1972,62 @@ task automatic test_sat_limits();  /*verilator no_inline_task*/
   sat_job("after the saturation", model, 1_000_000, 1, out);
 endtask
 
+// Saturation in some tracks of a job only. At M = 128 with the largest
+// P0_VEL a new track has p_vv = 256 unit^2, and a tau near 3 takes its p_rr-
+// past 2,048 bin^2 (9 x 256), while a track updated a few times stays far
+// below. With the reset R_VEL the clamped p_rr- leaves D negative, so the
+// young tracks are deleted for their determinant and their slots refilled.
+// With the largest R_VEL they are updated instead, and their p_vv update
+// goes negative and is clamped to 0 then and in the next job.
+task automatic sat_partial_job(string label, lh_trk_model model, longint unsigned dt, int rows[$],
+                               int marked[$], int slot);  /*verilator no_inline_task*/
+  lh_trk_job_in in;
+  lh_trk_job_out out;
+  int seen[$];
+  int clear = 0;
+  now += dt;
+  in = new_list(seq++, now, 128);
+  foreach (rows[i]) add_entry(in, rows[i], 0, 3000.0);
+  seal(in);
+  run_job(label, slot_addr(slot), in, model, out);
+
+  // The model's marks are the ones intended
+  foreach (out.entries[i]) begin
+    if (out.entries[i][3][17]) seen.push_back(e_slot(out.entries[i]));
+    else if (!e_born(out.entries[i])) clear++;
+  end
+  if (seen != marked)
+    fail($sformatf("%s: the model marks slots %p, expected %p", label, seen, marked));
+  if (marked.size() > 0 && clear == 0) fail($sformatf("%s: every older track saturated", label));
+  if (marked.size() > 0) expect_flags(label, out, F_SATURATED | F_UPDATED, F_ERROR_MASK);
+  else expect_flags(label, out, F_UPDATED, F_SATURATED | F_ERROR_MASK);
+endtask
+
+task automatic test_sat_partial();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_cfg_t cfg = cfg_regs;
+  longint unsigned jump = 64'h600_0000;
+
+  cfg.tau_scale = 24'h7F_FFFF;
+  cfg.p0_vel = 24'hFF_FFFF;
+  cfg.gap_limit = 28'h800_0000;
+  write_cfg(cfg);
+  sat_partial_job("two born", model, 1_000_000, '{20, 60}, '{}, 0);
+  sat_partial_job("two more born", model, 1_000_000, '{20, 60, 100, 140}, '{}, 1);
+  sat_partial_job("young tracks saturated and deleted", model, jump, '{20, 60, 100, 140},
+                  '{2, 3}, 2);
+  sat_partial_job("after the deletions", model, 1_000_000, '{20, 60, 100, 140}, '{}, 3);
+
+  cfg.r_vel = 24'hFF_FFFF;
+  write_cfg(cfg);
+  sat_partial_job("two more born, wide R_VEL", model, 1_000_000, '{20, 60, 100, 140, 180, 220},
+                  '{}, 0);
+  sat_partial_job("young tracks saturated and updated", model, jump,
+                  '{20, 60, 100, 140, 180, 220}, '{4, 5}, 1);
+  sat_partial_job("update saturated", model, 1_000_000, '{20, 60, 100, 140, 180, 220}, '{4, 5}, 2);
+  write_cfg(lh_trk_model::cfg_reset());
+endtask
+
 `include "trk_simul_tests.svh"
 
 // One APB transfer from the direct driver that meets a reset. In the window
@@ -2084,6 +2140,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_tr4_clutter": test_tr4();
     "trk_tr5_gap": test_tr5();
     "trk_sat_limits": test_sat_limits();
+    "trk_sat_partial": test_sat_partial();
     "trk_simul_irq": test_simul_irq();
     "trk_simul_start": test_simul_start();
     "trk_simul_abort": test_simul_abort();
