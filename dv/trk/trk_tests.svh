@@ -1079,6 +1079,121 @@ task automatic test_abort();  /*verilator no_inline_task*/
   run_job("after the sweep", slot_addr(3), target_list(64), model, out);
 endtask
 
+// CTRL writes with ABORT while a job runs in its entry phase. A partial
+// write is refused whatever its strobes and aborts nothing, so the running
+// job and the one queued behind it end as the model says. With every strobe
+// set, ABORT wins over PUSH and TRACK_CLEAR of the same write without
+// PSLVERR: the job stops before its commit, the queue empties, and neither
+// the pushed job nor a clear follows.
+task automatic test_ctrl_abort();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_job_in in;
+  lh_trk_job_in second;
+  lh_trk_job_out out;
+  lh_trk_job_out second_out;
+  counters_t prior;
+  counters_t after;
+  burst_t bursts[$];
+  written_t written;
+  disturb_t d = clean_run();
+  job_addr_t a = slot_addr(0);
+  job_addr_t b = slot_addr(1);
+  logic [3:0] strobes[5] = '{4'h0, 4'h1, 4'h7, 4'hB, 4'hE};
+  logic [31:0] words[3] = '{
+      (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_PUSH),
+      (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_PUSH),
+      (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_PUSH) | (32'h1 << CTRL_TRACK_CLEAR)
+  };
+  int queued_count[3] = '{0, 2, 1};
+  logic [31:0] value;
+
+  build_tracks(model, 6);
+
+  // Partial writes
+  in = target_list(6, 200);
+  second = target_list(6, 3);
+  read_counters(prior);
+  load_list(a.list, in);
+  load_list(b.list, second);
+  clear_bursts();
+  u_mem.set_latency(40, 80);
+  write_job_registers(a);
+  push();
+  write_job_registers(b);
+  push();
+  `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+  foreach (strobes[i]) begin
+    u_apb.strobe = strobes[i];
+    reg_write(REG_CTRL, (32'h1 << CTRL_ABORT) | ((i % 2 == 1) ? (32'h1 << CTRL_PUSH) : 32'h0), 1'b1);
+  end
+  u_apb.strobe = 4'hF;
+  reg_read(REG_STATUS, value);
+  if (reads_at(a.list) != 1) fail("partial ABORT: the second header was read before the last write");
+  if (!value[STATUS_BUSY] || value[5:4] != 2'd1)
+    fail($sformatf("partial ABORT: STATUS %h after the writes, expected one job running and one queued",
+                   value));
+  wait_idle("partial ABORT");
+  u_mem.set_latency(2, 20);
+  model.cfg = cfg_regs;
+  out = new();
+  model.run_job(in, out);
+  second_out = new();
+  model.run_job(second, second_out);
+  d.check_registers = 1'b0;
+  d.shared_log = 1'b1;
+  check_job("partial ABORT, running job", a, in, out, model, prior, d);
+  check_job("partial ABORT, queued job", b, second, second_out, model, prior, d);
+  expect_flags("partial ABORT", second_out, F_UPDATED, F_ERROR_MASK);
+  check_reg(REG_IRQ_STATUS, IRQ_JOB_DONE, "partial ABORT: IRQ_STATUS");
+  read_counters(after);
+  if (after.jobs - prior.jobs != 2)
+    fail($sformatf("partial ABORT: JOBS_DONE grew by %0d for 2", after.jobs - prior.jobs));
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+
+  // ABORT with PUSH, and with PUSH and TRACK_CLEAR
+  foreach (words[k]) begin
+    string label = $sformatf("CTRL %h with %0d queued", words[k], queued_count[k]);
+    job_addr_t pushed = slot_addr(4);
+    lh_trk_job_in other = target_list(6, 3);
+    in = target_list(6, 200);
+    read_counters(prior);
+    load_list(a.list, in);
+    for (int q = 0; q <= queued_count[k]; q++) load_list(slot_addr(q + 1).list, other);
+    load_list(pushed.list, other);
+    clear_bursts();
+    u_mem.set_latency(40, 80);
+    write_job_registers(a);
+    push();
+    for (int q = 0; q < queued_count[k]; q++) begin
+      write_job_registers(slot_addr(q + 1));
+      push();
+    end
+    write_job_registers(pushed);
+    `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+    reg_write(REG_CTRL, words[k]);
+    if (reads_at(a.list) != 1) fail({label, ": the second header was read before the abort"});
+    wait_idle(label);
+    u_mem.set_latency(2, 20);
+
+    // Only the running job, stopped before its commit, with no clear
+    in.abort_before_commit = 1'b1;
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    check_job(label, a, in, out, model, prior, clean_run());
+    expect_flags(label, out, F_ABORTED | F_HEADERS_ONLY, F_UPDATED);
+    collect(bursts);
+    for (int q = 0; q <= queued_count[k]; q++) begin
+      job_addr_t other_addr = (q == queued_count[k]) ? pushed : slot_addr(q + 1);
+      gather(other_addr.track, bursts, written);
+      if (written.header_writes != 0 || reads_from(other_addr.list, other_addr.list + LIST_BYTES) != 0)
+        fail($sformatf("%s: the %s job ran", label, (q == queued_count[k]) ? "pushed" : "queued"));
+    end
+    run_job({label, ", next job"}, slot_addr(3), target_list(6), model, out);
+    expect_flags({label, ", next job"}, out, F_UPDATED, F_ERROR_MASK);
+  end
+endtask
+
 // TRACK_CLEAR while idle, refused while a job runs or waits, and a PUSH
 // made in the cycle after the clear was taken
 task automatic test_clear();  /*verilator no_inline_task*/
@@ -2141,6 +2256,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_tr5_gap": test_tr5();
     "trk_sat_limits": test_sat_limits();
     "trk_sat_partial": test_sat_partial();
+    "trk_ctrl_abort": test_ctrl_abort();
     "trk_simul_irq": test_simul_irq();
     "trk_simul_start": test_simul_start();
     "trk_simul_abort": test_simul_abort();
