@@ -753,6 +753,124 @@ task automatic test_stale();  /*verilator no_inline_task*/
   end
 endtask
 
+// OVERFLOW beside a failed list check, a failed first header read and
+// STALE, and STALE on a list with no entry and on lists with malformed
+// entries. A list with no entry is rewritten once its second header read is
+// out, which the memory answers from its contents at the R beat.
+task automatic test_flag_mix();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  string names[$] = '{
+      "OVERFLOW, bad magic",
+      "OVERFLOW, VALID clear",
+      "OVERFLOW, M 384",
+      "OVERFLOW, time stamp equal",
+      "OVERFLOW, first header read error",
+      "OVERFLOW, STALE",
+      "STALE, no entry",
+      "STALE, no entry, time stamp changed",
+      "STALE, two entries malformed",
+      "STALE, OVERFLOW, every entry malformed"
+  };
+
+  u_mem.set_latency(10, 40);
+  build_tracks(model, 6);
+  foreach (names[k]) begin
+    job_addr_t a = slot_addr(k % 3);
+    lh_trk_job_in in = target_list(6, 40);
+    lh_trk_job_out out;
+    counters_t prior;
+    longint pushed;
+    longint ended;
+    logic [31:0] must_set;
+    logic [31:0] must_clear;
+    int skipped = 0;
+    bit empty = 1'b0;
+    bit stale = 1'b0;
+
+    case (names[k])
+      "OVERFLOW, bad magic": in.hdr[LW_MAGIC] = 32'h5444_484D;
+      "OVERFLOW, VALID clear": in.hdr[LW_FLAGS] = 32'h0;
+      "OVERFLOW, M 384": in.hdr[LW_M] = 32'd384;
+      "OVERFLOW, time stamp equal": set_time(in.hdr, model.last_ts);
+      "OVERFLOW, first header read error": in.hdr_read_error = 1'b1;
+      "STALE, no entry", "STALE, no entry, time stamp changed": begin
+        in.entries.delete();
+        seal(in);
+        empty = 1'b1;
+      end
+      "STALE, two entries malformed": begin
+        in.entries[1][0][15:0] = 16'd256;
+        in.entries[4][0][31:16] = 16'd512;
+        skipped = 2;
+      end
+      "STALE, OVERFLOW, every entry malformed": begin
+        foreach (in.entries[i]) in.entries[i][0][15:0] = 16'h0100 + 16'(i);
+        skipped = in.entries.size();
+      end
+      default: ;
+    endcase
+    if (names[k].substr(0, 7) == "OVERFLOW" || names[k] == "STALE, OVERFLOW, every entry malformed")
+      in.hdr[LW_FLAGS] |= 32'h1 << LIST_FLAG_OVERFLOW;
+    in.hdr2 = in.hdr;
+    stale = names[k] inside {"OVERFLOW, STALE", "STALE, no entry", "STALE, no entry, time stamp changed",
+                             "STALE, two entries malformed", "STALE, OVERFLOW, every entry malformed"};
+    if (names[k] == "STALE, no entry, time stamp changed")
+      in.hdr2[LW_TIME_LO] = in.hdr[LW_TIME_LO] + 32'd1;
+    else if (stale) in.hdr2[LW_FLAGS] = 32'h0;
+
+    read_counters(prior);
+    load_list(a.list, in);
+    clear_bursts();
+    if (in.hdr_read_error) u_mem.add_error_range(a.list, a.list + 16, 2'b10, 1'b0, 1'b1);
+    write_job_registers(a);
+    push();
+    pushed = cycle;
+    if (stale && !empty) begin
+      `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+      poke_header(a.list, in.hdr2);
+      if (reads_at(a.list) != 1) fail({names[k], ": second header read before the rewrite"});
+    end else if (stale) begin
+      `POLL(reads_at(a.list) >= 2)
+      poke_header(a.list, in.hdr2);
+      if (reads_done_at(a.list) != 1) fail({names[k], ": second header answered before the rewrite"});
+    end
+    wait_irq(names[k], ended);
+    u_mem.clear_error_ranges();
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    check_job(names[k], a, in, out, model, prior, clean_run(), (ended > 0) ? ended - pushed : -1);
+
+    // Flags and words the specification gives
+    must_set = F_VALID | F_HEADERS_ONLY;
+    must_clear = F_UPDATED;
+    if (in.hdr_read_error) begin
+      must_set |= F_AXI_ERROR;
+      must_clear |= F_OVERFLOW | F_INPUT_BAD;
+    end else begin
+      if (in.hdr[LW_FLAGS][LIST_FLAG_OVERFLOW]) must_set |= F_OVERFLOW;
+      else must_clear |= F_OVERFLOW;
+    end
+    if (stale) must_set |= F_STALE;
+    else must_clear |= F_STALE | F_FORMAT;
+    if (!stale && !in.hdr_read_error) must_set |= F_INPUT_BAD;
+    if (names[k] == "OVERFLOW, time stamp equal") must_set |= F_ORDER;
+    if (skipped > 0) must_set |= F_FORMAT;
+    else must_clear |= F_FORMAT;
+    expect_flags(names[k], out, must_set, must_clear);
+    if (out.final_hdr[TW_READ] != (stale ? 32'(in.entries.size()) : 32'h0) ||
+        out.final_hdr[TW_SKIPPED] != 32'(skipped) || out.final_hdr[TW_ENTRIES] != 0 ||
+        out.final_hdr[TW_BIRTHS] != 0 || out.final_hdr[TW_LIVE] != 0)
+      fail($sformatf("%s: the model's words 2, 4, 6, 9 and 14 are %0d %0d %0d %0d %h", names[k],
+                     out.final_hdr[TW_ENTRIES], out.final_hdr[TW_READ], out.final_hdr[TW_BIRTHS],
+                     out.final_hdr[TW_SKIPPED], out.final_hdr[TW_LIVE]));
+
+    run_job({names[k], ", next job"}, slot_addr(3), target_list(6), model, out);
+    expect_flags({names[k], ", next job"}, out, F_UPDATED, F_ERROR_MASK | F_ORDER);
+  end
+  u_mem.set_latency(2, 20);
+endtask
+
 // Time stamps behind and equal to the last committed one leave the table as
 // it was, and the next good list predicts over the whole interval
 task automatic test_order();  /*verilator no_inline_task*/
@@ -2257,6 +2375,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_sat_limits": test_sat_limits();
     "trk_sat_partial": test_sat_partial();
     "trk_ctrl_abort": test_ctrl_abort();
+    "trk_flag_mix": test_flag_mix();
     "trk_simul_irq": test_simul_irq();
     "trk_simul_start": test_simul_start();
     "trk_simul_abort": test_simul_abort();
