@@ -16,7 +16,7 @@ TRK_TESTS := trk_scene trk_full_table trk_list1024 trk_errors trk_input_flags tr
   trk_sat_limits trk_simul_irq trk_simul_start trk_simul_abort trk_test_en trk_reset_apb \
   trk_error_beats trk_order_gap trk_busy_reads trk_simul_clear \
   trk_simul_idle trk_simul_abort_phases trk_simul_w1c trk_simul_counts \
-  trk_sat_partial trk_ctrl_abort trk_flag_mix
+  trk_sat_partial trk_ctrl_abort trk_flag_mix trk_reg_limits
 TESTS += $(TRK_TESTS)
 $(foreach t,$(TRK_TESTS),$(eval $(t)_TOP := tb_trk)$(eval $(t)_ARGS := +test=$(t))$(eval $(t)_TIMEOUT := 600))
 

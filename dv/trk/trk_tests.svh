@@ -1895,6 +1895,66 @@ task automatic test_regs();  /*verilator no_inline_task*/
   reg_write(REG_CG_CTRL, 32'h0);
 endtask
 
+// R_VEL, R_RANGE and ID_NEXT at their limits and one past, also with unused
+// bits set: unused bits ignore writes, so the field alone is judged. Then
+// jobs at the least R_RANGE and R_VEL, at M = 512 and 128, and with no
+// process noise and zero initial variances, which by the specification's
+// bound on S^-1 saturate nothing.
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] data;
+  bit refused;
+  logic [31:0] value;
+} limit_write_t;
+
+task automatic test_reg_limits();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_cfg_t cfg = cfg_regs;
+  lh_trk_job_out out;
+  limit_write_t writes[$] = '{
+      '{REG_R_VEL, 32'h0000_00FF, 1'b1, 32'(R_VEL_RESET)},
+      '{REG_R_VEL, 32'h0000_0100, 1'b0, 32'h0000_0100},
+      '{REG_R_VEL, 32'h0100_00FF, 1'b1, 32'h0000_0100},
+      '{REG_R_VEL, 32'h0000_0101, 1'b0, 32'h0000_0101},
+      '{REG_R_VEL, 32'hFF00_0100, 1'b0, 32'h0000_0100},
+      '{REG_R_VEL, 32'hFFFF_FFFF, 1'b0, 32'h00FF_FFFF},
+      '{REG_R_RANGE, 32'h0100_00FF, 1'b1, 32'(R_RANGE_RESET)},
+      '{REG_R_RANGE, 32'h0000_0100, 1'b0, 32'h0000_0100},
+      '{REG_R_RANGE, 32'h8000_00FF, 1'b1, 32'h0000_0100},
+      '{REG_ID_NEXT, 32'h0400_0000, 1'b1, 32'h0000_0001},
+      '{REG_ID_NEXT, 32'h0400_0001, 1'b0, 32'h0000_0001},
+      '{REG_ID_NEXT, 32'hFC00_0000, 1'b1, 32'h0000_0001}
+  };
+
+  foreach (writes[i]) begin
+    string label = $sformatf("write of %h to %h", writes[i].data, writes[i].addr);
+    reg_write(writes[i].addr, writes[i].data, writes[i].refused);
+    check_reg(writes[i].addr, writes[i].value, label);
+  end
+  write_cfg(cfg);
+
+  // Least measurement variances
+  cfg.r_range = 24'h00_0100;
+  cfg.r_vel = 24'h00_0100;
+  write_cfg(cfg);
+  for (int j = 0; j < 6; j++) begin
+    string label = $sformatf("least R, job %0d", j);
+    run_job(label, slot_addr(j % 3), target_list(6, 3, (j < 3) ? 512 : 128), model, out);
+    expect_flags(label, out, F_UPDATED, F_SATURATED | F_ERROR_MASK);
+  end
+  cfg.p0_range = 24'h0;
+  cfg.p0_vel = 24'h0;
+  cfg.qv = 32'h0;
+  cfg.qr = 32'h0;
+  write_cfg(cfg);
+  for (int j = 0; j < 4; j++) begin
+    string label = $sformatf("least R and no other variance, job %0d", j);
+    run_job(label, slot_addr(j % 3), target_list(6, 3, (j % 2 == 0) ? 128 : 512), model, out);
+    expect_flags(label, out, F_UPDATED, F_SATURATED | F_ERROR_MASK);
+  end
+  write_cfg(lh_trk_model::cfg_reset());
+endtask
+
 // TR1: slow targets at each M for 2,000 jobs without a miss, at the reset
 // registers. Detections are free of noise, so a target whose Doppler bin
 // misstates its velocity sits on one row and then jumps a whole bin. That
@@ -2376,6 +2436,7 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_sat_partial": test_sat_partial();
     "trk_ctrl_abort": test_ctrl_abort();
     "trk_flag_mix": test_flag_mix();
+    "trk_reg_limits": test_reg_limits();
     "trk_simul_irq": test_simul_irq();
     "trk_simul_start": test_simul_start();
     "trk_simul_abort": test_simul_abort();
