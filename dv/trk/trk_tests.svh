@@ -753,6 +753,124 @@ task automatic test_stale();  /*verilator no_inline_task*/
   end
 endtask
 
+// OVERFLOW beside a failed list check, a failed first header read and
+// STALE, and STALE on a list with no entry and on lists with malformed
+// entries. A list with no entry is rewritten once its second header read is
+// out, which the memory answers from its contents at the R beat.
+task automatic test_flag_mix();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  string names[$] = '{
+      "OVERFLOW, bad magic",
+      "OVERFLOW, VALID clear",
+      "OVERFLOW, M 384",
+      "OVERFLOW, time stamp equal",
+      "OVERFLOW, first header read error",
+      "OVERFLOW, STALE",
+      "STALE, no entry",
+      "STALE, no entry, time stamp changed",
+      "STALE, two entries malformed",
+      "STALE, OVERFLOW, every entry malformed"
+  };
+
+  u_mem.set_latency(10, 40);
+  build_tracks(model, 6);
+  foreach (names[k]) begin
+    job_addr_t a = slot_addr(k % 3);
+    lh_trk_job_in in = target_list(6, 40);
+    lh_trk_job_out out;
+    counters_t prior;
+    longint pushed;
+    longint ended;
+    logic [31:0] must_set;
+    logic [31:0] must_clear;
+    int skipped = 0;
+    bit empty = 1'b0;
+    bit stale = 1'b0;
+
+    case (names[k])
+      "OVERFLOW, bad magic": in.hdr[LW_MAGIC] = 32'h5444_484D;
+      "OVERFLOW, VALID clear": in.hdr[LW_FLAGS] = 32'h0;
+      "OVERFLOW, M 384": in.hdr[LW_M] = 32'd384;
+      "OVERFLOW, time stamp equal": set_time(in.hdr, model.last_ts);
+      "OVERFLOW, first header read error": in.hdr_read_error = 1'b1;
+      "STALE, no entry", "STALE, no entry, time stamp changed": begin
+        in.entries.delete();
+        seal(in);
+        empty = 1'b1;
+      end
+      "STALE, two entries malformed": begin
+        in.entries[1][0][15:0] = 16'd256;
+        in.entries[4][0][31:16] = 16'd512;
+        skipped = 2;
+      end
+      "STALE, OVERFLOW, every entry malformed": begin
+        foreach (in.entries[i]) in.entries[i][0][15:0] = 16'h0100 + 16'(i);
+        skipped = in.entries.size();
+      end
+      default: ;
+    endcase
+    if (names[k].substr(0, 7) == "OVERFLOW" || names[k] == "STALE, OVERFLOW, every entry malformed")
+      in.hdr[LW_FLAGS] |= 32'h1 << LIST_FLAG_OVERFLOW;
+    in.hdr2 = in.hdr;
+    stale = names[k] inside {"OVERFLOW, STALE", "STALE, no entry", "STALE, no entry, time stamp changed",
+                             "STALE, two entries malformed", "STALE, OVERFLOW, every entry malformed"};
+    if (names[k] == "STALE, no entry, time stamp changed")
+      in.hdr2[LW_TIME_LO] = in.hdr[LW_TIME_LO] + 32'd1;
+    else if (stale) in.hdr2[LW_FLAGS] = 32'h0;
+
+    read_counters(prior);
+    load_list(a.list, in);
+    clear_bursts();
+    if (in.hdr_read_error) u_mem.add_error_range(a.list, a.list + 16, 2'b10, 1'b0, 1'b1);
+    write_job_registers(a);
+    push();
+    pushed = cycle;
+    if (stale && !empty) begin
+      `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+      poke_header(a.list, in.hdr2);
+      if (reads_at(a.list) != 1) fail({names[k], ": second header read before the rewrite"});
+    end else if (stale) begin
+      `POLL(reads_at(a.list) >= 2)
+      poke_header(a.list, in.hdr2);
+      if (reads_done_at(a.list) != 1) fail({names[k], ": second header answered before the rewrite"});
+    end
+    wait_irq(names[k], ended);
+    u_mem.clear_error_ranges();
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    check_job(names[k], a, in, out, model, prior, clean_run(), (ended > 0) ? ended - pushed : -1);
+
+    // Flags and words the specification gives
+    must_set = F_VALID | F_HEADERS_ONLY;
+    must_clear = F_UPDATED;
+    if (in.hdr_read_error) begin
+      must_set |= F_AXI_ERROR;
+      must_clear |= F_OVERFLOW | F_INPUT_BAD;
+    end else begin
+      if (in.hdr[LW_FLAGS][LIST_FLAG_OVERFLOW]) must_set |= F_OVERFLOW;
+      else must_clear |= F_OVERFLOW;
+    end
+    if (stale) must_set |= F_STALE;
+    else must_clear |= F_STALE | F_FORMAT;
+    if (!stale && !in.hdr_read_error) must_set |= F_INPUT_BAD;
+    if (names[k] == "OVERFLOW, time stamp equal") must_set |= F_ORDER;
+    if (skipped > 0) must_set |= F_FORMAT;
+    else must_clear |= F_FORMAT;
+    expect_flags(names[k], out, must_set, must_clear);
+    if (out.final_hdr[TW_READ] != (stale ? 32'(in.entries.size()) : 32'h0) ||
+        out.final_hdr[TW_SKIPPED] != 32'(skipped) || out.final_hdr[TW_ENTRIES] != 0 ||
+        out.final_hdr[TW_BIRTHS] != 0 || out.final_hdr[TW_LIVE] != 0)
+      fail($sformatf("%s: the model's words 2, 4, 6, 9 and 14 are %0d %0d %0d %0d %h", names[k],
+                     out.final_hdr[TW_ENTRIES], out.final_hdr[TW_READ], out.final_hdr[TW_BIRTHS],
+                     out.final_hdr[TW_SKIPPED], out.final_hdr[TW_LIVE]));
+
+    run_job({names[k], ", next job"}, slot_addr(3), target_list(6), model, out);
+    expect_flags({names[k], ", next job"}, out, F_UPDATED, F_ERROR_MASK | F_ORDER);
+  end
+  u_mem.set_latency(2, 20);
+endtask
+
 // Time stamps behind and equal to the last committed one leave the table as
 // it was, and the next good list predicts over the whole interval
 task automatic test_order();  /*verilator no_inline_task*/
@@ -1077,6 +1195,121 @@ task automatic test_abort();  /*verilator no_inline_task*/
   for (int p = AB_HEADER; p <= AB_FINAL_HEADER; p++) abort_case(abort_phase_e'(p), model);
   abort_start_sweep(model);
   run_job("after the sweep", slot_addr(3), target_list(64), model, out);
+endtask
+
+// CTRL writes with ABORT while a job runs in its entry phase. A partial
+// write is refused whatever its strobes and aborts nothing, so the running
+// job and the one queued behind it end as the model says. With every strobe
+// set, ABORT wins over PUSH and TRACK_CLEAR of the same write without
+// PSLVERR: the job stops before its commit, the queue empties, and neither
+// the pushed job nor a clear follows.
+task automatic test_ctrl_abort();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_job_in in;
+  lh_trk_job_in second;
+  lh_trk_job_out out;
+  lh_trk_job_out second_out;
+  counters_t prior;
+  counters_t after;
+  burst_t bursts[$];
+  written_t written;
+  disturb_t d = clean_run();
+  job_addr_t a = slot_addr(0);
+  job_addr_t b = slot_addr(1);
+  logic [3:0] strobes[5] = '{4'h0, 4'h1, 4'h7, 4'hB, 4'hE};
+  logic [31:0] words[3] = '{
+      (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_PUSH),
+      (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_PUSH),
+      (32'h1 << CTRL_ABORT) | (32'h1 << CTRL_PUSH) | (32'h1 << CTRL_TRACK_CLEAR)
+  };
+  int queued_count[3] = '{0, 2, 1};
+  logic [31:0] value;
+
+  build_tracks(model, 6);
+
+  // Partial writes
+  in = target_list(6, 200);
+  second = target_list(6, 3);
+  read_counters(prior);
+  load_list(a.list, in);
+  load_list(b.list, second);
+  clear_bursts();
+  u_mem.set_latency(40, 80);
+  write_job_registers(a);
+  push();
+  write_job_registers(b);
+  push();
+  `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+  foreach (strobes[i]) begin
+    u_apb.strobe = strobes[i];
+    reg_write(REG_CTRL, (32'h1 << CTRL_ABORT) | ((i % 2 == 1) ? (32'h1 << CTRL_PUSH) : 32'h0), 1'b1);
+  end
+  u_apb.strobe = 4'hF;
+  reg_read(REG_STATUS, value);
+  if (reads_at(a.list) != 1) fail("partial ABORT: the second header was read before the last write");
+  if (!value[STATUS_BUSY] || value[5:4] != 2'd1)
+    fail($sformatf("partial ABORT: STATUS %h after the writes, expected one job running and one queued",
+                   value));
+  wait_idle("partial ABORT");
+  u_mem.set_latency(2, 20);
+  model.cfg = cfg_regs;
+  out = new();
+  model.run_job(in, out);
+  second_out = new();
+  model.run_job(second, second_out);
+  d.check_registers = 1'b0;
+  d.shared_log = 1'b1;
+  check_job("partial ABORT, running job", a, in, out, model, prior, d);
+  check_job("partial ABORT, queued job", b, second, second_out, model, prior, d);
+  expect_flags("partial ABORT", second_out, F_UPDATED, F_ERROR_MASK);
+  check_reg(REG_IRQ_STATUS, IRQ_JOB_DONE, "partial ABORT: IRQ_STATUS");
+  read_counters(after);
+  if (after.jobs - prior.jobs != 2)
+    fail($sformatf("partial ABORT: JOBS_DONE grew by %0d for 2", after.jobs - prior.jobs));
+  reg_write(REG_IRQ_STATUS, IRQ_ALL);
+
+  // ABORT with PUSH, and with PUSH and TRACK_CLEAR
+  foreach (words[k]) begin
+    string label = $sformatf("CTRL %h with %0d queued", words[k], queued_count[k]);
+    job_addr_t pushed = slot_addr(4);
+    lh_trk_job_in other = target_list(6, 3);
+    in = target_list(6, 200);
+    read_counters(prior);
+    load_list(a.list, in);
+    for (int q = 0; q <= queued_count[k]; q++) load_list(slot_addr(q + 1).list, other);
+    load_list(pushed.list, other);
+    clear_bursts();
+    u_mem.set_latency(40, 80);
+    write_job_registers(a);
+    push();
+    for (int q = 0; q < queued_count[k]; q++) begin
+      write_job_registers(slot_addr(q + 1));
+      push();
+    end
+    write_job_registers(pushed);
+    `POLL(reads_at(a.list + HDR_BYTES) >= 1)
+    reg_write(REG_CTRL, words[k]);
+    if (reads_at(a.list) != 1) fail({label, ": the second header was read before the abort"});
+    wait_idle(label);
+    u_mem.set_latency(2, 20);
+
+    // Only the running job, stopped before its commit, with no clear
+    in.abort_before_commit = 1'b1;
+    model.cfg = cfg_regs;
+    out = new();
+    model.run_job(in, out);
+    check_job(label, a, in, out, model, prior, clean_run());
+    expect_flags(label, out, F_ABORTED | F_HEADERS_ONLY, F_UPDATED);
+    collect(bursts);
+    for (int q = 0; q <= queued_count[k]; q++) begin
+      job_addr_t other_addr = (q == queued_count[k]) ? pushed : slot_addr(q + 1);
+      gather(other_addr.track, bursts, written);
+      if (written.header_writes != 0 || reads_from(other_addr.list, other_addr.list + LIST_BYTES) != 0)
+        fail($sformatf("%s: the %s job ran", label, (q == queued_count[k]) ? "pushed" : "queued"));
+    end
+    run_job({label, ", next job"}, slot_addr(3), target_list(6), model, out);
+    expect_flags({label, ", next job"}, out, F_UPDATED, F_ERROR_MASK);
+  end
 endtask
 
 // TRACK_CLEAR while idle, refused while a job runs or waits, and a PUSH
@@ -1662,6 +1895,66 @@ task automatic test_regs();  /*verilator no_inline_task*/
   reg_write(REG_CG_CTRL, 32'h0);
 endtask
 
+// R_VEL, R_RANGE and ID_NEXT at their limits and one past, also with unused
+// bits set: unused bits ignore writes, so the field alone is judged. Then
+// jobs at the least R_RANGE and R_VEL, at M = 512 and 128, and with no
+// process noise and zero initial variances, which by the specification's
+// bound on S^-1 saturate nothing.
+typedef struct {
+  logic [11:0] addr;
+  logic [31:0] data;
+  bit refused;
+  logic [31:0] value;
+} limit_write_t;
+
+task automatic test_reg_limits();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_cfg_t cfg = cfg_regs;
+  lh_trk_job_out out;
+  limit_write_t writes[$] = '{
+      '{REG_R_VEL, 32'h0000_00FF, 1'b1, 32'(R_VEL_RESET)},
+      '{REG_R_VEL, 32'h0000_0100, 1'b0, 32'h0000_0100},
+      '{REG_R_VEL, 32'h0100_00FF, 1'b1, 32'h0000_0100},
+      '{REG_R_VEL, 32'h0000_0101, 1'b0, 32'h0000_0101},
+      '{REG_R_VEL, 32'hFF00_0100, 1'b0, 32'h0000_0100},
+      '{REG_R_VEL, 32'hFFFF_FFFF, 1'b0, 32'h00FF_FFFF},
+      '{REG_R_RANGE, 32'h0100_00FF, 1'b1, 32'(R_RANGE_RESET)},
+      '{REG_R_RANGE, 32'h0000_0100, 1'b0, 32'h0000_0100},
+      '{REG_R_RANGE, 32'h8000_00FF, 1'b1, 32'h0000_0100},
+      '{REG_ID_NEXT, 32'h0400_0000, 1'b1, 32'h0000_0001},
+      '{REG_ID_NEXT, 32'h0400_0001, 1'b0, 32'h0000_0001},
+      '{REG_ID_NEXT, 32'hFC00_0000, 1'b1, 32'h0000_0001}
+  };
+
+  foreach (writes[i]) begin
+    string label = $sformatf("write of %h to %h", writes[i].data, writes[i].addr);
+    reg_write(writes[i].addr, writes[i].data, writes[i].refused);
+    check_reg(writes[i].addr, writes[i].value, label);
+  end
+  write_cfg(cfg);
+
+  // Least measurement variances
+  cfg.r_range = 24'h00_0100;
+  cfg.r_vel = 24'h00_0100;
+  write_cfg(cfg);
+  for (int j = 0; j < 6; j++) begin
+    string label = $sformatf("least R, job %0d", j);
+    run_job(label, slot_addr(j % 3), target_list(6, 3, (j < 3) ? 512 : 128), model, out);
+    expect_flags(label, out, F_UPDATED, F_SATURATED | F_ERROR_MASK);
+  end
+  cfg.p0_range = 24'h0;
+  cfg.p0_vel = 24'h0;
+  cfg.qv = 32'h0;
+  cfg.qr = 32'h0;
+  write_cfg(cfg);
+  for (int j = 0; j < 4; j++) begin
+    string label = $sformatf("least R and no other variance, job %0d", j);
+    run_job(label, slot_addr(j % 3), target_list(6, 3, (j % 2 == 0) ? 128 : 512), model, out);
+    expect_flags(label, out, F_UPDATED, F_SATURATED | F_ERROR_MASK);
+  end
+  write_cfg(lh_trk_model::cfg_reset());
+endtask
+
 // TR1: slow targets at each M for 2,000 jobs without a miss, at the reset
 // registers. Detections are free of noise, so a target whose Doppler bin
 // misstates its velocity sits on one row and then jumps a whole bin. That
@@ -1972,6 +2265,62 @@ task automatic test_sat_limits();  /*verilator no_inline_task*/
   sat_job("after the saturation", model, 1_000_000, 1, out);
 endtask
 
+// Saturation in some tracks of a job only. At M = 128 with the largest
+// P0_VEL a new track has p_vv = 256 unit^2, and a tau near 3 takes its p_rr-
+// past 2,048 bin^2 (9 x 256), while a track updated a few times stays far
+// below. With the reset R_VEL the clamped p_rr- leaves D negative, so the
+// young tracks are deleted for their determinant and their slots refilled.
+// With the largest R_VEL they are updated instead, and their p_vv update
+// goes negative and is clamped to 0 then and in the next job.
+task automatic sat_partial_job(string label, lh_trk_model model, longint unsigned dt, int rows[$],
+                               int marked[$], int slot);  /*verilator no_inline_task*/
+  lh_trk_job_in in;
+  lh_trk_job_out out;
+  int seen[$];
+  int clear = 0;
+  now += dt;
+  in = new_list(seq++, now, 128);
+  foreach (rows[i]) add_entry(in, rows[i], 0, 3000.0);
+  seal(in);
+  run_job(label, slot_addr(slot), in, model, out);
+
+  // The model's marks are the ones intended
+  foreach (out.entries[i]) begin
+    if (out.entries[i][3][17]) seen.push_back(e_slot(out.entries[i]));
+    else if (!e_born(out.entries[i])) clear++;
+  end
+  if (seen != marked)
+    fail($sformatf("%s: the model marks slots %p, expected %p", label, seen, marked));
+  if (marked.size() > 0 && clear == 0) fail($sformatf("%s: every older track saturated", label));
+  if (marked.size() > 0) expect_flags(label, out, F_SATURATED | F_UPDATED, F_ERROR_MASK);
+  else expect_flags(label, out, F_UPDATED, F_SATURATED | F_ERROR_MASK);
+endtask
+
+task automatic test_sat_partial();  /*verilator no_inline_task*/
+  lh_trk_model model = new();
+  lh_trk_cfg_t cfg = cfg_regs;
+  longint unsigned jump = 64'h600_0000;
+
+  cfg.tau_scale = 24'h7F_FFFF;
+  cfg.p0_vel = 24'hFF_FFFF;
+  cfg.gap_limit = 28'h800_0000;
+  write_cfg(cfg);
+  sat_partial_job("two born", model, 1_000_000, '{20, 60}, '{}, 0);
+  sat_partial_job("two more born", model, 1_000_000, '{20, 60, 100, 140}, '{}, 1);
+  sat_partial_job("young tracks saturated and deleted", model, jump, '{20, 60, 100, 140},
+                  '{2, 3}, 2);
+  sat_partial_job("after the deletions", model, 1_000_000, '{20, 60, 100, 140}, '{}, 3);
+
+  cfg.r_vel = 24'hFF_FFFF;
+  write_cfg(cfg);
+  sat_partial_job("two more born, wide R_VEL", model, 1_000_000, '{20, 60, 100, 140, 180, 220},
+                  '{}, 0);
+  sat_partial_job("young tracks saturated and updated", model, jump,
+                  '{20, 60, 100, 140, 180, 220}, '{4, 5}, 1);
+  sat_partial_job("update saturated", model, 1_000_000, '{20, 60, 100, 140, 180, 220}, '{4, 5}, 2);
+  write_cfg(lh_trk_model::cfg_reset());
+endtask
+
 `include "trk_simul_tests.svh"
 
 // One APB transfer from the direct driver that meets a reset. In the window
@@ -2084,12 +2433,18 @@ task automatic run_test(string name);  /*verilator no_inline_task*/
     "trk_tr4_clutter": test_tr4();
     "trk_tr5_gap": test_tr5();
     "trk_sat_limits": test_sat_limits();
+    "trk_sat_partial": test_sat_partial();
+    "trk_ctrl_abort": test_ctrl_abort();
+    "trk_flag_mix": test_flag_mix();
+    "trk_reg_limits": test_reg_limits();
     "trk_simul_irq": test_simul_irq();
     "trk_simul_start": test_simul_start();
     "trk_simul_abort": test_simul_abort();
     "trk_simul_clear": test_simul_clear();
     "trk_simul_idle": test_simul_idle();
     "trk_simul_abort_phases": test_simul_abort_phases();
+    "trk_simul_w1c": test_simul_w1c();
+    "trk_simul_counts": test_simul_counts();
     "trk_test_en": test_test_en();
     "trk_reset_apb": test_reset_apb();
     default: fail({"unknown test ", name});
