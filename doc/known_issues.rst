@@ -51,12 +51,6 @@ Not yet run or not met
   ``lh_aoa_wr`` and both ``lh_aoa_dot`` instances have not been laid out,
   and the rest of the beamformer (the azimuth buffer, its read multiplexers
   and the control) has no layout of its own.
-* ``aoa_abort_edge`` fails. An ``ABORT`` whose access cycle is two cycles
-  before the final header's write address is offered (``F - 2``) aborts the
-  job, which then offers its final header with ``ABORTED`` in the same cycle
-  ``F``. The specification (Abort and reset) has the job end normally from
-  ``F - 2`` on. Aborts at ``F - 1`` and later are ignored as specified, and
-  those up to ``F - 3`` abort as specified.
 * The channel map's reorder buffers are on four register-file macros
   (``fakeregfile_128x64``), whose Liberty files state neither the polarity of
   the write mask nor what a read of a word being written returns. Our models

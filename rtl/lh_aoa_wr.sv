@@ -305,9 +305,9 @@ module lh_aoa_wr
       cap_r <= i_job.cap;
       next_addr_r <= i_job.result + ADDR_W'(HDR_BYTES);
     end else begin
-      // An abort after the final header has started leaves the job as that
-      // header reports it.
-      if (i_abort && active_r && !final_issued_r) abort_r <= 1'b1;
+      // An abort that meets the final header's issue or comes after it leaves
+      // the job as that header reports it.
+      if (i_abort && active_r && !final_issued_r && !final_now) abort_r <= 1'b1;
 
       if (check_fire) begin
         check_r <= i_check;
