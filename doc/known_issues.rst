@@ -209,10 +209,10 @@ Kalman tracker
   ``lh_trk_assoc`` and ``lh_trk_update`` are over the limit, and their
   modules ``lh_trk_gate``, ``lh_trk_birth`` and ``lh_trk_kalman`` have not
   been laid out, nor has the rest of those two units.
-* The layouts of Lhotse-ISAC that passed with RAM macros (``lh_mapx``,
-  ``lh_fft_sdf_stage`` of delay 128) were made on the platform's power grid,
-  before ``syn/pdn.tcl`` added straps over the macros, and have not been laid
-  out again.
+* The layout of ``lh_fft_sdf_stage`` of delay 128, which passed with RAM
+  macros, was made on the platform's power grid, before ``syn/pdn.tcl`` added
+  straps over the macros, and has not been laid out again. ``lh_mapx``
+  passes every check on the new grid.
 * The tracker's proofs run at small sizes. Association is proved for two
   tracks and two measurements, where a job has one pass per round and no
   third round, and its induction must be longer than a job, so it does not

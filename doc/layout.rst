@@ -137,7 +137,8 @@ pnr`` gave the same counts:
 Unit            Cells       Layout
 ==============  ==========  ====================================================
 ``lh_axi_mst``  3,357       laid out
-``lh_mapx``     5,908       laid out, again with macro buffers (10,562)
+``lh_mapx``     5,908       laid out, again with macro buffers (10,562) and
+                            on the grid of ``syn/pdn.tcl``
 ``lh_ctrl``     18,495      laid out at 19,476 with the deferred enable, again
                             on the release RTL (21,712)
 ``lh_ingest``   24,115      within the limit, two layouts stopped unfinished
@@ -247,6 +248,13 @@ pins per lane) no longer limit timing once the flow has repaired the design,
 and the worst setup path runs from ``i_cell_valid`` to the address of a row
 macro. The worst hold path
 runs from ``i_cell_data`` to the write data of a row macro.
+
+That run used the platform's grid. Laid out again with the macro straps of
+``syn/pdn.tcl`` on the release RTL (``make pnr LH_UNIT=lh_mapx``, the same
+10,562 cells and 12,376 after layout), the map export passes every check:
++1,805.53 ps setup at WC, +7.21 ps hold at BC on the same two paths, no DRC
+violation, 41.6% utilization, 20.5 minutes at 7.01 GB. The supply check after
+the grid found every macro connected.
 
 Modules below the large units
 -----------------------------
