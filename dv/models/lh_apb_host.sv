@@ -1,4 +1,5 @@
-// APB4 requester for register access from the testbenches
+// APB4 requester for register access from the testbenches, with a direct
+// mode for the transfers that a test places cycle by cycle
 module lh_apb_host
   import lh_pkg::*;
 (
@@ -38,6 +39,33 @@ module lh_apb_host
     rdata_seen  = i_prdata;
   end
 
+  // The port's values from the next rising edge: a setup phase, its access
+  // phase, and an idle port, the last two with the other signals held.
+  // transfer() drives the port with these. In direct mode a test calls them
+  // itself, for the transfers that transfer() cannot place: an access phase
+  // in a given cycle, back-to-back transfers, one that meets a reset. It
+  // holds the lock meanwhile, so that no transfer() runs, calls them after a
+  // rising edge, and samples PREADY, PRDATA and PSLVERR itself.
+  task automatic drive_setup(logic write, logic [APB_ADDR_W-1:0] addr,
+                             logic [APB_DATA_W-1:0] wdata);
+    o_psel <= 1'b1;
+    o_penable <= 1'b0;
+    o_pwrite <= write;
+    o_paddr <= addr;
+    o_pwdata <= write ? wdata : '0;
+    o_pstrb <= write ? strobe : 4'h0;
+    o_pprot <= 3'b000;
+  endtask
+
+  task automatic drive_access();
+    o_penable <= 1'b1;
+  endtask
+
+  task automatic drive_idle();
+    o_psel <= 1'b0;
+    o_penable <= 1'b0;
+  endtask
+
   // Setup phase, then access phase until PREADY. Only one transfer runs at a
   // time, so concurrent callers are serialised by the semaphore.
   semaphore lock = new(1);
@@ -47,16 +75,10 @@ module lh_apb_host
     int waited;
     lock.get(1);
     @(posedge i_clk);
-    o_psel <= 1'b1;
-    o_penable <= 1'b0;
-    o_pwrite <= write;
-    o_paddr <= addr;
-    o_pwdata <= write ? wdata : '0;
-    o_pstrb <= write ? strobe : 4'h0;
-    o_pprot <= 3'b000;
+    drive_setup(write, addr, wdata);
 
     @(posedge i_clk);
-    o_penable <= 1'b1;
+    drive_access();
     waited = 0;
     do begin
       @(posedge i_clk);
@@ -66,8 +88,7 @@ module lh_apb_host
 
     rdata  = rdata_seen;
     slverr = slverr_seen;
-    o_psel <= 1'b0;
-    o_penable <= 1'b0;
+    drive_idle();
     transfers++;
     lock.put(1);
   endtask
