@@ -162,42 +162,21 @@ module tb_trk;
       .o_rlast  (rlast)
   );
 
-  // The host makes ordinary transfers. The direct driver makes back-to-back
-  // ones and the access in the first cycle after reset, which the host
-  // cannot, and it owns the bus while direct is set.
-  logic host_psel, host_penable, host_pwrite;
-  logic [APB_ADDR_W-1:0] host_paddr;
-  logic [APB_DATA_W-1:0] host_pwdata;
-  logic [3:0] host_pstrb;
-  logic [2:0] host_pprot;
-  logic direct = 1'b0;
-  logic direct_psel = 1'b0;
-  logic direct_penable = 1'b0;
-  logic direct_pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0] direct_paddr = '0;
-  logic [APB_DATA_W-1:0] direct_pwdata = '0;
-
+  // The host makes ordinary transfers, and in its direct mode the
+  // back-to-back ones and the access in the first cycle after reset
   lh_apb_host u_apb (
       .i_clk    (clk),
-      .o_psel   (host_psel),
-      .o_penable(host_penable),
-      .o_pwrite (host_pwrite),
-      .o_paddr  (host_paddr),
-      .o_pwdata (host_pwdata),
-      .o_pstrb  (host_pstrb),
-      .o_pprot  (host_pprot),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
       .i_prdata (prdata),
       .i_pready (pready),
       .i_pslverr(pslverr)
   );
-
-  assign psel = direct ? direct_psel : host_psel;
-  assign penable = direct ? direct_penable : host_penable;
-  assign pwrite = direct ? direct_pwrite : host_pwrite;
-  assign paddr = direct ? direct_paddr : host_paddr;
-  assign pwdata = direct ? direct_pwdata : host_pwdata;
-  assign pstrb = direct ? (direct_pwrite ? 4'hF : 4'h0) : host_pstrb;
-  assign pprot = direct ? 3'b000 : host_pprot;
 
   // Write data beats in order. With one write ID the k-th write burst of the
   // log takes the next AWLEN + 1 beats.
@@ -329,7 +308,7 @@ module tb_trk;
       fail($sformatf("%s (%h) reads %h, expected %h", what, addr, data, expected));
   endtask
 
-  // Back-to-back transfers through the direct driver. Each transfer's
+  // Back-to-back transfers in the host's direct mode. Each transfer's
   // access phase is followed at once by the next one's setup phase.
   typedef struct {
     bit write;
@@ -360,18 +339,13 @@ module tb_trk;
   task automatic direct_transfers(ref apb_op_t ops[$],
                                   input bit release_reset = 1'b0);  /*verilator no_inline_task*/
     u_apb.lock.get(1);
-    direct = 1'b1;
     foreach (ops[i]) begin
       if (i == 0) @(posedge clk);
       if (i == 0 && release_reset) rst_n <= 1'b1;
-      direct_psel <= 1'b1;
-      direct_penable <= 1'b0;
-      direct_pwrite <= ops[i].write;
-      direct_paddr <= ops[i].addr;
-      direct_pwdata <= ops[i].write ? ops[i].data : '0;
+      u_apb.drive_setup(ops[i].write, ops[i].addr, ops[i].data);
       ops[i].setup_cycle = cycle;
       @(posedge clk);
-      direct_penable <= 1'b1;
+      u_apb.drive_access();
       @(negedge clk);
       while (!pready && ops[i].waits < 100) begin
         ops[i].waits++;
@@ -382,10 +356,8 @@ module tb_trk;
       ops[i].irq = irq;
       @(posedge clk);
     end
-    direct_psel <= 1'b0;
-    direct_penable <= 1'b0;
+    u_apb.drive_idle();
     @(negedge clk);
-    direct = 1'b0;
     u_apb.lock.put(1);
   endtask
 
