@@ -850,7 +850,7 @@ task automatic test_abort_late();
   if (aborted == 0) fail("abort late: no job of the sweep was aborted");
 endtask
 
-// One APB transfer from the direct driver that meets a reset. In the window
+// One APB transfer in the host's direct mode that meets a reset. In the window
 // of cycles t = 0, 1, .. i_rst_n is low from reset_at for low cycles, the
 // setup phase is in setup_at and the master holds the access until PREADY.
 // The first cycle out of reset is the transfer's new setup phase, so it must
@@ -866,16 +866,12 @@ task automatic apb_reset_case(string label, bit write, logic [11:0] addr, logic 
 
   u_apb.lock.get(1);
   @(negedge clk);
-  direct = 1'b1;
   for (int t = 0; t < limit && done_at < 0; t++) begin
     bit in_reset = (t >= reset_at && t < reset_at + low);
     @(posedge clk);
     rst_n <= !in_reset;
-    direct_psel <= (t >= setup_at);
-    direct_penable <= (t > setup_at);
-    direct_pwrite <= write;
-    direct_paddr <= addr;
-    direct_pwdata <= write ? data : '0;
+    if (t == setup_at) u_apb.drive_setup(write, addr, data);
+    else if (t > setup_at) u_apb.drive_access();
     @(negedge clk);
     if (in_reset && pready && ready_in_reset < 0) ready_in_reset = t;
     if (t > setup_at && pready) begin
@@ -886,10 +882,8 @@ task automatic apb_reset_case(string label, bit write, logic [11:0] addr, logic 
   end
   @(posedge clk);
   rst_n <= 1'b1;
-  direct_psel <= 1'b0;
-  direct_penable <= 1'b0;
+  u_apb.drive_idle();
   @(negedge clk);
-  direct = 1'b0;
   u_apb.lock.put(1);
 
   if (ready_in_reset >= 0)

@@ -128,41 +128,21 @@ module tb_aoa;
       .o_rlast  (rlast)
   );
 
-  // The direct driver takes the APB port from the host for cycle-exact
-  // transfers, such as one that meets a reset
-  logic host_psel, host_penable, host_pwrite;
-  logic [APB_ADDR_W-1:0] host_paddr;
-  logic [APB_DATA_W-1:0] host_pwdata;
-  logic [3:0] host_pstrb;
-  logic [2:0] host_pprot;
-  logic direct = 1'b0;
-  logic direct_psel = 1'b0;
-  logic direct_penable = 1'b0;
-  logic direct_pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0] direct_paddr = '0;
-  logic [APB_DATA_W-1:0] direct_pwdata = '0;
-
+  // The host makes ordinary transfers, and in its direct mode cycle-exact
+  // ones, such as one that meets a reset
   lh_apb_host u_apb (
       .i_clk    (clk),
-      .o_psel   (host_psel),
-      .o_penable(host_penable),
-      .o_pwrite (host_pwrite),
-      .o_paddr  (host_paddr),
-      .o_pwdata (host_pwdata),
-      .o_pstrb  (host_pstrb),
-      .o_pprot  (host_pprot),
+      .o_psel   (psel),
+      .o_penable(penable),
+      .o_pwrite (pwrite),
+      .o_paddr  (paddr),
+      .o_pwdata (pwdata),
+      .o_pstrb  (pstrb),
+      .o_pprot  (pprot),
       .i_prdata (prdata),
       .i_pready (pready),
       .i_pslverr(pslverr)
   );
-
-  assign psel = direct ? direct_psel : host_psel;
-  assign penable = direct ? direct_penable : host_penable;
-  assign pwrite = direct ? direct_pwrite : host_pwrite;
-  assign paddr = direct ? direct_paddr : host_paddr;
-  assign pwdata = direct ? direct_pwdata : host_pwdata;
-  assign pstrb = direct ? (direct_pwrite ? 4'hF : 4'h0) : host_pstrb;
-  assign pprot = direct ? 3'b000 : host_pprot;
 
   // Cycle of the last APB setup phase
   longint apb_setup_cycle = 0;
