@@ -290,38 +290,15 @@ module tb_isac #(
   logic apb_pslverr;
   logic irq;
 
-  logic host_psel;
-  logic host_penable;
-  logic host_pwrite;
-  logic [APB_ADDR_W-1:0] host_paddr;
-  logic [APB_DATA_W-1:0] host_pwdata;
-  logic [3:0] host_pstrb;
-
-  // A test can drive the APB port cycle by cycle in place of the host
-  logic apb_direct = 1'b0;
-  logic direct_psel = 1'b0;
-  logic direct_penable = 1'b0;
-  logic direct_pwrite = 1'b0;
-  logic [APB_ADDR_W-1:0] direct_paddr = '0;
-  logic [APB_DATA_W-1:0] direct_pwdata = '0;
-
-  always_comb begin
-    apb_psel    = apb_direct ? direct_psel : host_psel;
-    apb_penable = apb_direct ? direct_penable : host_penable;
-    apb_pwrite  = apb_direct ? direct_pwrite : host_pwrite;
-    apb_paddr   = apb_direct ? direct_paddr : host_paddr;
-    apb_pwdata  = apb_direct ? direct_pwdata : host_pwdata;
-    apb_pstrb   = apb_direct ? 4'hF : host_pstrb;
-  end
-
+  // A test can drive the APB port cycle by cycle in the host's direct mode
   lh_apb_host u_apb (
       .i_clk    (clk),
-      .o_psel   (host_psel),
-      .o_penable(host_penable),
-      .o_pwrite (host_pwrite),
-      .o_paddr  (host_paddr),
-      .o_pwdata (host_pwdata),
-      .o_pstrb  (host_pstrb),
+      .o_psel   (apb_psel),
+      .o_penable(apb_penable),
+      .o_pwrite (apb_pwrite),
+      .o_paddr  (apb_paddr),
+      .o_pwdata (apb_pwdata),
+      .o_pstrb  (apb_pstrb),
       .o_pprot  (apb_pprot),
       .i_prdata (apb_prdata),
       .i_pready (apb_pready),

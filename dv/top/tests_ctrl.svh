@@ -33,21 +33,15 @@ task automatic apb_write_at(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, long
   slverr = 1'b0;
   while (cycle < access_cycle - APB_LOCK_LEAD) @(posedge clk);
   u_apb.lock.get(1);
-  apb_direct = 1'b1;
   if (cycle >= access_cycle - 2) begin
     fail($sformatf("write %h = %h for cycle %0d asked for too late", addr, data, access_cycle));
-    apb_direct = 1'b0;
     u_apb.lock.put(1);
     return;
   end
   while (cycle < access_cycle - 2) @(posedge clk);
-  direct_psel <= 1'b1;
-  direct_penable <= 1'b0;
-  direct_pwrite <= 1'b1;
-  direct_paddr <= addr;
-  direct_pwdata <= data;
+  u_apb.drive_setup(1'b1, addr, data);
   @(posedge clk);
-  direct_penable <= 1'b1;
+  u_apb.drive_access();
   do begin
     @(negedge clk);
     if (apb_pready) begin
@@ -56,10 +50,8 @@ task automatic apb_write_at(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, long
     end
     @(posedge clk);
   end while (done_cycle < 0 && cycle < access_cycle + APB_READY_WAIT);
-  direct_psel <= 1'b0;
-  direct_penable <= 1'b0;
+  u_apb.drive_idle();
   @(posedge clk);
-  apb_direct = 1'b0;
   u_apb.lock.put(1);
   if (done_cycle < 0) fail($sformatf("write %h = %h: no PREADY", addr, data));
 endtask
@@ -97,7 +89,7 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
       reset_cycles
   );
   pause_poller();
-  apb_direct  = 1'b1;
+  u_apb.lock.get(1);
   reset_ready = -1;
   ready_cycle = -1;
 
@@ -115,11 +107,7 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
   setup_cycle = cycle + 1;
   last_reset = setup_cycle + longint'(reset_cycles);
   expected = last_reset + 2;
-  direct_psel <= 1'b1;
-  direct_penable <= 1'b0;
-  direct_pwrite <= write;
-  direct_paddr <= addr;
-  direct_pwdata <= write ? data : '0;
+  u_apb.drive_setup(write, addr, data);
 
   // Access phase held until PREADY, with reset from the first access cycle
   do begin
@@ -131,7 +119,7 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
       slverr = apb_pslverr;
     end
     @(posedge clk);
-    direct_penable <= 1'b1;
+    u_apb.drive_access();
     rst_n <= cycle + 1 > last_reset;
   end while (ready_cycle < 0 && cycle < expected + APB_READY_WAIT);
 
@@ -140,12 +128,11 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
     rst_n <= 1'b0;
     @(posedge clk);
   end
-  direct_psel <= 1'b0;
-  direct_penable <= 1'b0;
+  u_apb.drive_idle();
   @(posedge clk);
   rst_n <= 1'b1;
   @(posedge clk);
-  apb_direct = 1'b0;
+  u_apb.lock.put(1);
 
   $display("cycle %0d: %s: setup in cycle %0d, reset up to cycle %0d, PREADY %s", cycle, stimulus,
            setup_cycle, last_reset, ready_cycle < 0 ? "never" : $sformatf("in cycle %0d",
