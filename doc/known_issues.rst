@@ -36,7 +36,7 @@ Not yet run or not met
   Verilator was stopped by the run's memory watch after 9 minutes at
   10.0 GB, the limit set to keep the shared machine usable, before any C++
   was written. No gate-level run of Lhotse-ISAC has finished after three
-  attempts (synthesis.rst, Gate-level simulation).
+  attempts (Synthesis, Gate-level simulation).
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
   burst. An APB access in that cycle is tested (``aoa_reset``).
@@ -51,6 +51,12 @@ Not yet run or not met
   ``lh_aoa_wr`` and both ``lh_aoa_dot`` instances have not been laid out,
   and the rest of the beamformer (the azimuth buffer, its read multiplexers
   and the control) has no layout of its own.
+* ``aoa_abort_edge`` fails. An ``ABORT`` whose access cycle is two cycles
+  before the final header's write address is offered (``F - 2``) aborts the
+  job, which then offers its final header with ``ABORTED`` in the same cycle
+  ``F``. The specification (Abort and reset) has the job end normally from
+  ``F - 2`` on. Aborts at ``F - 1`` and later are ignored as specified, and
+  those up to ``F - 3`` abort as specified.
 * The channel map's reorder buffers are on four register-file macros
   (``fakeregfile_128x64``), whose Liberty files state neither the polarity of
   the write mask nor what a read of a word being written returns. Our models
@@ -66,11 +72,11 @@ Not yet run or not met
   The RTL only asserts that it does not happen.
 
 
-* The last ``.ci/run`` took 254.6 CPU-minutes, measured while a synthesis
-  and a gate-level build shared the machine. At that figure a 2-core machine
-  needs about 127 minutes, above the two-hour limit. Part of the figure is
-  the load of the shared machine, which we could not separate out in the
-  same run.
+* The last ``.ci/run`` (``make ci``) took 254.6 CPU-minutes, measured while
+  a synthesis and a gate-level build shared the machine. At that figure a
+  2-core machine needs about 127 minutes, above the two-hour limit. Part of
+  the figure is the load of the shared machine, which we could not separate
+  out in the same run.
 
 Open points
 -----------
@@ -209,11 +215,10 @@ Kalman tracker
   ``lh_trk_assoc`` and ``lh_trk_update`` are over the limit, and their
   modules ``lh_trk_gate``, ``lh_trk_birth`` and ``lh_trk_kalman`` have not
   been laid out, nor has the rest of those two units.
-* The layouts of Lhotse-ISAC and the estimator that passed with RAM macros
-  (``lh_mapx``, ``lh_fft_sdf_stage`` of delay 128, ``lh_aoa_snap``) were made
-  on the platform's power grid, before ``syn/pdn.tcl`` added straps over the
-  macros, and have not been laid out again. ``lh_aoa_snap`` has also changed
-  (its idle output) since its layout.
+* The layouts of Lhotse-ISAC that passed with RAM macros (``lh_mapx``,
+  ``lh_fft_sdf_stage`` of delay 128) were made on the platform's power grid,
+  before ``syn/pdn.tcl`` added straps over the macros, and have not been laid
+  out again.
 * The tracker's proofs run at small sizes. Association is proved for two
   tracks and two measurements, where a job has one pass per round and no
   third round, and its induction must be longer than a job, so it does not
@@ -235,10 +240,10 @@ Kalman tracker
   seed and one scene. The Lhotse-ISAC specification does not say whether a
   positive velocity bin is closing or opening, so the sign of ``TAU_SCALE``
   follows the radio model, in which a positive bin is a closing target.
-* ``trk_list1024`` takes 57,185 clocks with two association rounds. The
-  three-round worst case of 64 tracks on one spot is measured on the
-  association unit alone (97,354 clocks in ``trk_assoc_full``), not in a
-  whole job at the top level.
+* ``make run-trk_list1024`` takes 57,185 clocks with two association
+  rounds. The three-round worst case of 64 tracks on one spot is measured on
+  the association unit alone (97,354 clocks in ``make run-trk_assoc_full``),
+  not in a whole job at the top level.
 * The sweeps of the simultaneous requests (``trk_simul_*``) use one memory
   timing and one small table, and they find each boundary at the ports.
   ``i_test_en`` is checked only by results (``trk_test_en``), because the
@@ -248,8 +253,10 @@ Kalman tracker
 * An ``ABORT`` in the cycle a job starts or ends may now meet the start or
   finish pulse at the units, and the assertion that kept them apart is gone.
   The sweeps pass through both cycles and the writer and association proofs
-  allow the abort in those cycles, but no test puts an abort in the cycle of
-  a prediction or association start, where those units drop the start. A
-  review run of the unit testbenches with that change passed. Two of the
+  allow the abort in those cycles. ``trk_simul_abort_phases`` puts an abort
+  in every cycle from the return of the second header read to the commit,
+  which holds the prediction and association starts, where those units drop
+  the start, and every run ends with the model's result. A review run of the
+  unit testbenches with that change passed. Two of the
   control unit's abort assertions (``a_abort_while_running``,
   ``a_abort_held``) now restate how the pulse is made and check little.

@@ -121,24 +121,26 @@ global route, on parasitics estimated from the global route. With the flow's
 default margin of zero the repair stopped exactly at zero, and the extraction
 after detailed route then left 17 endpoints of the delay-feedback stage up
 to 1.57 ps short at BC. ``HOLD_SLACK_MARGIN = 10`` (ps) in ``syn/config.mk``
-makes both repairs aim 10 ps above zero. The runs of ``lh_axi_mst``,
-``lh_mapx``, ``lh_ctrl``, ``lh_refdiv_lane`` and the first run of that
-stage were made before it was set.
+makes both repairs aim 10 ps above zero. The runs of ``lh_axi_mst`` and
+``lh_refdiv_lane``, the first runs of ``lh_mapx`` and ``lh_ctrl`` and the
+first run of that stage were made before it was set.
 
 Units
 -----
 
-Cells after synthesis, from the flow's ``synth`` target run with the same
-``syn/config.mk`` and ``LH_UNIT`` set to the unit (for the two units laid
-out, ``make pnr`` gave the same counts):
+Cells after synthesis, from the flow's ``synth`` target run by hand with the
+same ``syn/config.mk`` and ``LH_UNIT`` set to the unit, on the RTL before the
+channel map and the time stamp. For ``lh_axi_mst`` and ``lh_mapx``, ``make
+pnr`` gave the same counts:
 
 ==============  ==========  ====================================================
 Unit            Cells       Layout
 ==============  ==========  ====================================================
 ``lh_axi_mst``  3,357       laid out
 ``lh_mapx``     5,908       laid out, again with macro buffers (10,562)
-``lh_ctrl``     18,495      laid out, again on the release RTL (21,712)
-``lh_ingest``   24,115      within the limit, not yet laid out
+``lh_ctrl``     18,495      laid out at 19,476 with the deferred enable, again
+                            on the release RTL (21,712)
+``lh_ingest``   24,115      within the limit, two layouts stopped unfinished
 ``lh_ctdma``    56,428      over the limit
 ``lh_refdiv``   89,052      over the limit
 ``lh_cfar``     112,111     over the limit
@@ -152,14 +154,15 @@ synthesis, so the units over the limit are laid out one module further down.
 ``LH_UNIT`` takes any module of the design, with parameter overrides after a
 colon, so one instance of each distinct module and parameter set can be laid
 out on its own (``make pnr LH_UNIT=lh_fft_rotator:SPAN=256,SPATIAL=0``). With
-``PNR_STOP=synth`` the run stops after synthesis and prints the cell count.
+``PNR_STOP=synth`` the run stops after synthesis and prints the cell count,
+which is how the modules below were sized.
 
 =========================================  ==========  ======================
 Module and parameters                      Cells       Layout
 =========================================  ==========  ======================
 ``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      laid out, passed
 ``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, passed
-``lh_refdiv_lane``                         19,098      laid out
+``lh_refdiv_lane``                         19,098      laid out, passed
 =========================================  ==========  ======================
 
 The other modules of the five large units have not been sized yet.
@@ -217,7 +220,7 @@ stopped in detailed route, in the first iteration at 80% with 3,052
 violations left, after 95 minutes of detailed route at up to 12.6 GB.
 
 The map export was laid out again after its reorder buffers moved to
-register-file macros (microarchitecture.rst, Map export). It passes every
+register-file macros (Microarchitecture, Channel map). It passes every
 check in its first run on that RTL:
 
 =================================  ==========================
@@ -365,7 +368,8 @@ Unit                                      Cells   Layout
 ========================================  ======  =========================
 ``lh_aoa_ctrl``                           11,482  not yet laid out
 ``lh_aoa_fetch``                          18,732  not yet laid out
-``lh_aoa_snap``                           17,786  laid out, passed
+``lh_aoa_snap``                           17,786  laid out, passed, again on the
+                                                  release RTL (17,580)
 ``lh_aoa_beam``                           92,169  over the limit
 ``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``   30,376  not yet laid out
 ``lh_aoa_dot:IN_W=20,OUT_W=22,TAG_W=68``  33,591  not yet laid out
@@ -422,6 +426,14 @@ Its worst setup path is the calibration product, from ``s2_re_r`` to
 register ``tag_r``. Clock tree synthesis and global route found no hold
 violation with the 10 ps margin. The detailed router took 78 of the 163
 minutes and cleared 3,405 violations in four iterations.
+
+That run was made before the unit reported its idle state to control. Laid
+out again on the release RTL (``make pnr LH_UNIT=lh_aoa_snap``, 17,580 cells
+after synthesis, 19,101 after layout), the snapshot unit passes every check:
++1,657.95 ps setup at WC on the same calibration product (``s2_cal_r`` to
+``s3_ir_r``), +24.94 ps hold at BC from ``i_rst_n`` to ``s3_valid_r``, no DRC
+violation, 42.4% utilization, 21.8 minutes at 7.28 GB on an otherwise quiet
+machine.
 
 Tracker
 -------

@@ -2818,6 +2818,7 @@ module tb_isac #(
   `include "tests_cfar.svh"
   `include "tests_errors.svh"
   `include "tests_ctrl.svh"
+  `include "tests_probe.svh"
 
   // Watchdog and test selection
   initial begin
@@ -2872,6 +2873,11 @@ module tb_isac #(
       "top_apb_reset": test_apb_reset();
       "top_drop_count": test_drop_count();
       "top_commit_start": test_commit_start();
+      "top_drop_skew": test_drop_skew();
+      "top_commit_abort": test_commit_abort();
+      "top_commit_skew": test_commit_skew();
+      "top_abort_skew": test_abort_skew();
+      "top_apb_reset_err": test_apb_reset_err();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

@@ -261,3 +261,49 @@ top_commit_start_SEED := 29
 top_commit_start_TIMEOUT := 3600
 $(foreach t,top_drop_count top_commit_start,$(eval $(t)_POST := \
   $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
+
+# Probes of the drop, commit, abort and reset rules (dv/top/tests_probe.svh).
+# Drops at full buffers counted within six cycles of their first useful
+# sample, and drops by ABORT within six cycles of it, with channel 0 six beats
+# ahead of the other channels, six beats behind them, and with small skews
+# and random gaps
+TESTS += top_drop_skew
+top_drop_skew_TOP := tb_isac
+top_drop_skew_ARGS := +test=top_drop_skew
+top_drop_skew_SEED := 31
+top_drop_skew_TIMEOUT := 600
+
+# COMMIT pending at an ABORT that cancels a frame start, COMMIT and ABORT in
+# one write, COMMIT with ENABLE cleared by the same write: each commit applies
+# at the next frame start, in the next run
+TESTS += top_commit_abort
+top_commit_abort_TOP := tb_isac
+top_commit_abort_ARGS := +test=top_commit_abort
+top_commit_abort_SEED := 33
+top_commit_abort_TIMEOUT := 1200
+top_commit_abort_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_commit_abort_cfar.list
+
+# COMMIT in T - 1, T and T + 1 of a frame start with skewed streams, at the
+# first frame of a run and inside a run
+TESTS += top_commit_skew
+top_commit_skew_TOP := tb_isac
+top_commit_skew_ARGS := +test=top_commit_skew
+top_commit_skew_SEED := 35
+top_commit_skew_TIMEOUT := 1200
+top_commit_skew_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_commit_skew_cfar.list
+
+# ABORT in T - 1, T and T + 1 of a frame start with skewed streams, at the
+# first frame of a run and inside a run
+TESTS += top_abort_skew
+top_abort_skew_TOP := tb_isac
+top_abort_skew_ARGS := +test=top_abort_skew
+top_abort_skew_SEED := 37
+top_abort_skew_TIMEOUT := 1200
+top_abort_skew_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_abort_skew_cfar.list
+
+# APB transfers across reset that end with PSLVERR, writes with access cycles
+# in reset, and a run setting written while the framer runs, cut by a reset
+TESTS += top_apb_reset_err
+top_apb_reset_err_TOP := tb_isac
+top_apb_reset_err_ARGS := +test=top_apb_reset_err
+top_apb_reset_err_TIMEOUT := 600
