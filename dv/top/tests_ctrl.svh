@@ -26,20 +26,23 @@ endtask
 // One APB write driven on the port with its access phase in a given cycle.
 // The host is locked out meanwhile, so a read of another process cannot
 // shift the write.
-task automatic apb_write_at(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, longint access_cycle,
-                            output longint done_cycle,
-                            output logic slverr);  /*verilator no_inline_task*/
+task automatic apb_transfer_at(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
+                               longint access_cycle, output logic [31:0] rdata,
+                               output longint done_cycle,
+                               output logic slverr);  /*verilator no_inline_task*/
   done_cycle = -1;
   slverr = 1'b0;
+  rdata = '0;
   while (cycle < access_cycle - APB_LOCK_LEAD) @(posedge clk);
   u_apb.lock.get(1);
   if (cycle >= access_cycle - 2) begin
-    fail($sformatf("write %h = %h for cycle %0d asked for too late", addr, data, access_cycle));
+    fail($sformatf("%s %h for cycle %0d asked for too late", write ? "write" : "read", addr,
+                   access_cycle));
     u_apb.lock.put(1);
     return;
   end
   while (cycle < access_cycle - 2) @(posedge clk);
-  u_apb.drive_setup(1'b1, addr, data);
+  u_apb.drive_setup(write, addr, wdata);
   @(posedge clk);
   u_apb.drive_access();
   do begin
@@ -47,13 +50,21 @@ task automatic apb_write_at(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, long
     if (apb_pready) begin
       done_cycle = cycle;
       slverr = apb_pslverr;
+      rdata = apb_prdata;
     end
     @(posedge clk);
   end while (done_cycle < 0 && cycle < access_cycle + APB_READY_WAIT);
   u_apb.drive_idle();
   @(posedge clk);
   u_apb.lock.put(1);
-  if (done_cycle < 0) fail($sformatf("write %h = %h: no PREADY", addr, data));
+  if (done_cycle < 0) fail($sformatf("%s %h: no PREADY", write ? "write" : "read", addr));
+endtask
+
+task automatic apb_write_at(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, longint access_cycle,
+                            output longint done_cycle,
+                            output logic slverr);  /*verilator no_inline_task*/
+  logic [31:0] unused_rdata;
+  apb_transfer_at(1'b1, addr, data, access_cycle, unused_rdata, done_cycle, slverr);
 endtask
 
 // One transfer that meets a reset, driven cycle by cycle with the master held

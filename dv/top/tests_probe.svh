@@ -57,42 +57,8 @@ endtask
 task automatic apb_read_at(logic [APB_ADDR_W-1:0] addr, longint access_cycle,
                            output logic [31:0] data, output longint done_cycle,
                            output logic slverr);  /*verilator no_inline_task*/
-  done_cycle = -1;
-  slverr = 1'b0;
-  data = '0;
-  while (cycle < access_cycle - APB_LOCK_LEAD) @(posedge clk);
-  u_apb.lock.get(1);
-  apb_direct = 1'b1;
-  if (cycle >= access_cycle - 2) begin
-    fail($sformatf("read %h for cycle %0d asked for too late", addr, access_cycle));
-    apb_direct = 1'b0;
-    u_apb.lock.put(1);
-    return;
-  end
-  while (cycle < access_cycle - 2) @(posedge clk);
-  direct_psel <= 1'b1;
-  direct_penable <= 1'b0;
-  direct_pwrite <= 1'b0;
-  direct_paddr <= addr;
-  direct_pwdata <= '0;
-  @(posedge clk);
-  direct_penable <= 1'b1;
-  do begin
-    @(negedge clk);
-    if (apb_pready) begin
-      done_cycle = cycle;
-      slverr = apb_pslverr;
-      data = apb_prdata;
-    end
-    @(posedge clk);
-  end while (done_cycle < 0 && cycle < access_cycle + APB_READY_WAIT);
-  direct_psel <= 1'b0;
-  direct_penable <= 1'b0;
-  @(posedge clk);
-  apb_direct = 1'b0;
-  u_apb.lock.put(1);
-  if (done_cycle < 0) fail($sformatf("read %h: no PREADY", addr));
-  else if (done_cycle != access_cycle)
+  apb_transfer_at(1'b0, addr, '0, access_cycle, data, done_cycle, slverr);
+  if (done_cycle >= 0 && done_cycle != access_cycle)
     fail($sformatf(
          "read %h ended in cycle %0d instead of %0d, so the case is not covered",
          addr,
