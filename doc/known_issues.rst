@@ -51,12 +51,6 @@ Not yet run or not met
   ``lh_aoa_wr`` and both ``lh_aoa_dot`` instances have not been laid out,
   and the rest of the beamformer (the azimuth buffer, its read multiplexers
   and the control) has no layout of its own.
-* ``aoa_abort_edge`` fails. An ``ABORT`` whose access cycle is two cycles
-  before the final header's write address is offered (``F - 2``) aborts the
-  job, which then offers its final header with ``ABORTED`` in the same cycle
-  ``F``. The specification (Abort and reset) has the job end normally from
-  ``F - 2`` on. Aborts at ``F - 1`` and later are ignored as specified, and
-  those up to ``F - 3`` abort as specified.
 * The channel map's reorder buffers are on four register-file macros
   (``fakeregfile_128x64``), whose Liberty files state neither the polarity of
   the write mask nor what a read of a word being written returns. Our models
@@ -247,9 +241,27 @@ Kalman tracker
 * The sweeps of the simultaneous requests (``trk_simul_*``) use one memory
   timing and one small table, and they find each boundary at the ports.
   ``i_test_en`` is checked only by results (``trk_test_en``), because the
-  clock gate cannot be seen at the ports. The W1C of a bit already set, the
-  W1C of ``ERROR`` and ``CLEAR_DONE``, reads of other counters than
-  ``JOBS_DONE`` and ``COUNT_CLEAR`` against ``AXI_ERRORS`` are not swept.
+  clock gate cannot be seen at the ports. The W1C of a bit already set and
+  ``COUNT_CLEAR`` against ``AXI_ERRORS`` are not swept. No test reaches a
+  counter's wrap from 2^32 - 1 to 0, because no counter can be preset and
+  the fastest, ``BUSY_CYCLES``, needs 2^32 clocks.
+* The specification does not say in which cycle ``AXI_ERRORS`` counts a
+  failed burst, at its response or when its job ends.
+  ``trk_simul_counts`` therefore reads it only across a failed final header
+  write, whose response ends the job, so both readings give the same cycle.
+* The specification does not say whether a track clear still runs in the
+  cycle it raises ``CLEAR_DONE``, as a job does in the cycle it ends. So
+  ``trk_simul_w1c`` only requires a W1C of ``CLEAR_DONE`` to keep the bit up
+  to the last setup cycle whose ``STATUS`` shows ``CLEARING``, and to clear it
+  once ``o_irq`` has risen. The block keeps the bit for a W1C whose access
+  cycle is that last ``CLEARING`` cycle, the job's rule.
+* In ``tb_trk`` the direct APB driver takes the bus in the same time step as
+  the host's access edge when it is called straight after a host transfer,
+  and the block then misses that access. A lost ``IRQ_ENABLE`` write showed
+  it, so ``trk_simul_w1c`` waits half a cycle first. Two ``IRQ_ENABLE``
+  writes in ``trk_simul_clear`` and a ``TRACK_HI`` write of 0 in
+  ``trk_abort`` also come straight before the driver. Their checks hold
+  whether or not those writes land, and the testbench was left as it is.
 * An ``ABORT`` in the cycle a job starts or ends may now meet the start or
   finish pulse at the units, and the assertion that kept them apart is gone.
   The sweeps pass through both cycles and the writer and association proofs
