@@ -255,13 +255,6 @@ Kalman tracker
   to the last setup cycle whose ``STATUS`` shows ``CLEARING``, and to clear it
   once ``o_irq`` has risen. The block keeps the bit for a W1C whose access
   cycle is that last ``CLEARING`` cycle, the job's rule.
-* In ``tb_trk`` the direct APB driver takes the bus in the same time step as
-  the host's access edge when it is called straight after a host transfer,
-  and the block then misses that access. A lost ``IRQ_ENABLE`` write showed
-  it, so ``trk_simul_w1c`` waits half a cycle first. Two ``IRQ_ENABLE``
-  writes in ``trk_simul_clear`` and a ``TRACK_HI`` write of 0 in
-  ``trk_abort`` also come straight before the driver. Their checks hold
-  whether or not those writes land, and the testbench was left as it is.
 * An ``ABORT`` in the cycle a job starts or ends may now meet the start or
   finish pulse at the units, and the assertion that kept them apart is gone.
   The sweeps pass through both cycles and the writer and association proofs

@@ -666,10 +666,6 @@ task automatic clear_and_access(apb_op_t access, int offset, output apb_op_t don
   apb_op_t ops[$];
   longint start;
 
-  // The host returns at its access edge, and the direct driver taking the
-  // bus in that time step would hide the access from the block, so we let
-  // half a cycle pass first.
-  @(negedge clk);
   watch_clear();
   ops.push_back(apb_op(1'b1, REG_CTRL, 32'h1 << CTRL_TRACK_CLEAR));
   if (offset == 2) ops.push_back(access);
