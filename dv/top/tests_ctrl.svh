@@ -26,42 +26,45 @@ endtask
 // One APB write driven on the port with its access phase in a given cycle.
 // The host is locked out meanwhile, so a read of another process cannot
 // shift the write.
-task automatic apb_write_at(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, longint access_cycle,
-                            output longint done_cycle,
-                            output logic slverr);  /*verilator no_inline_task*/
+task automatic apb_transfer_at(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
+                               longint access_cycle, output logic [31:0] rdata,
+                               output longint done_cycle,
+                               output logic slverr);  /*verilator no_inline_task*/
   done_cycle = -1;
   slverr = 1'b0;
+  rdata = '0;
   while (cycle < access_cycle - APB_LOCK_LEAD) @(posedge clk);
   u_apb.lock.get(1);
-  apb_direct = 1'b1;
   if (cycle >= access_cycle - 2) begin
-    fail($sformatf("write %h = %h for cycle %0d asked for too late", addr, data, access_cycle));
-    apb_direct = 1'b0;
+    fail($sformatf("%s %h for cycle %0d asked for too late", write ? "write" : "read", addr,
+                   access_cycle));
     u_apb.lock.put(1);
     return;
   end
   while (cycle < access_cycle - 2) @(posedge clk);
-  direct_psel <= 1'b1;
-  direct_penable <= 1'b0;
-  direct_pwrite <= 1'b1;
-  direct_paddr <= addr;
-  direct_pwdata <= data;
+  u_apb.drive_setup(write, addr, wdata);
   @(posedge clk);
-  direct_penable <= 1'b1;
+  u_apb.drive_access();
   do begin
     @(negedge clk);
     if (apb_pready) begin
       done_cycle = cycle;
       slverr = apb_pslverr;
+      rdata = apb_prdata;
     end
     @(posedge clk);
   end while (done_cycle < 0 && cycle < access_cycle + APB_READY_WAIT);
-  direct_psel <= 1'b0;
-  direct_penable <= 1'b0;
+  u_apb.drive_idle();
   @(posedge clk);
-  apb_direct = 1'b0;
   u_apb.lock.put(1);
-  if (done_cycle < 0) fail($sformatf("write %h = %h: no PREADY", addr, data));
+  if (done_cycle < 0) fail($sformatf("%s %h: no PREADY", write ? "write" : "read", addr));
+endtask
+
+task automatic apb_write_at(logic [APB_ADDR_W-1:0] addr, logic [31:0] data, longint access_cycle,
+                            output longint done_cycle,
+                            output logic slverr);  /*verilator no_inline_task*/
+  logic [31:0] unused_rdata;
+  apb_transfer_at(1'b1, addr, data, access_cycle, unused_rdata, done_cycle, slverr);
 endtask
 
 // One transfer that meets a reset, driven cycle by cycle with the master held
@@ -101,7 +104,7 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
       reset_cycles
   );
   pause_poller();
-  apb_direct  = 1'b1;
+  u_apb.lock.get(1);
   reset_ready = -1;
   ready_cycle = -1;
 
@@ -119,11 +122,7 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
   setup_cycle = cycle + 1;
   last_reset = setup_cycle + longint'(reset_cycles);
   expected = last_reset + 2;
-  direct_psel <= 1'b1;
-  direct_penable <= 1'b0;
-  direct_pwrite <= write;
-  direct_paddr <= addr;
-  direct_pwdata <= write ? data : '0;
+  u_apb.drive_setup(write, addr, data);
 
   // Access phase held until PREADY, with reset from the first access cycle
   do begin
@@ -135,7 +134,7 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
       slverr = apb_pslverr;
     end
     @(posedge clk);
-    direct_penable <= 1'b1;
+    u_apb.drive_access();
     rst_n <= cycle + 1 > last_reset;
   end while (ready_cycle < 0 && cycle < expected + APB_READY_WAIT);
 
@@ -144,12 +143,11 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
     rst_n <= 1'b0;
     @(posedge clk);
   end
-  direct_psel <= 1'b0;
-  direct_penable <= 1'b0;
+  u_apb.drive_idle();
   @(posedge clk);
   rst_n <= 1'b1;
   @(posedge clk);
-  apb_direct = 1'b0;
+  u_apb.lock.put(1);
 
   $display("cycle %0d: %s: setup in cycle %0d, reset up to cycle %0d, PREADY %s", cycle, stimulus,
            setup_cycle, last_reset, ready_cycle < 0 ? "never" : $sformatf("in cycle %0d",
