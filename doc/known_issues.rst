@@ -205,7 +205,9 @@ Kalman tracker
   on the power grid with macro straps, ``lh_trk_wr`` on the release RTL, and
   ``lh_trk_ctrl`` on the platform's grid (it has no macro, so the grid change
   does not touch it).
-  ``lh_trk_predict`` has not been laid out on its release RTL (29,680 cells).
+  ``lh_trk_predict`` passes on its release RTL in its second attempt, with
+  its macros placed with a 4 um halo, after the first stopped in the grid
+  step.
   ``lh_trk_assoc`` and ``lh_trk_update`` are over the limit, and their
   modules ``lh_trk_gate``, ``lh_trk_birth`` and ``lh_trk_kalman`` have not
   been laid out, nor has the rest of those two units.

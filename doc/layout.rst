@@ -460,7 +460,7 @@ Unit                   Cells       Layout
 ``lh_trk_ctrl``        6,295       laid out, passed
 ``lh_trk_wr``          13,618      laid out, passed, again on the release RTL
                                    (15,724)
-``lh_trk_predict``     29,680      not laid out on the release RTL
+``lh_trk_predict``     29,680      laid out on the release RTL, passed
 ``lh_trk_assoc``       74,727      over the limit, two ``lh_trk_gate`` of 26,043
 ``lh_trk_update``      47,723      over the limit, with ``lh_trk_birth``
                                    (28,975) and ``lh_trk_kalman`` (11,632)
@@ -538,6 +538,35 @@ violation left, but the flow's final report stopped on the power-grid check
 the floorplan passes the supply check with the macro straps of
 ``syn/pdn.tcl`` (``make pnr LH_UNIT=lh_trk_predict PNR_STOP=floorplan``).
 The release RTL of the unit has 29,680 cells (``make synth
-SYNTH_TOP=lh_trk_predict``) and a working set of 16 macros of 64x28, and has
-not been laid out.
+SYNTH_TOP=lh_trk_predict``) and a working set of 16 macros of 64x28.
+
+Its first layout (``make pnr LH_UNIT=lh_trk_predict``) stopped in the power
+grid step (PDN-0179). The macro placer had put two working-set macros at the
+left core edge with their 2 um grid halos 1.1 um apart, and the grid could
+not connect the M2 VSS rail of that strip. ``syn/config.mk`` therefore places
+the macros of this unit with a 4 um halo, which keeps such strips at least
+4 um tall. The second run passes every check:
+
+=================================  ==================
+Quantity                           ``lh_trk_predict``
+=================================  ==================
+cells after synthesis              29,680
+standard cells after layout        32,615
+RAM macros                         16 (64x28)
+standard-cell area                 3,961.6 um²
+macro area                         1,404.5 um²
+utilization                        41.6%
+worst setup slack (WC)             +628.76 ps
+total negative setup slack         0
+worst hold slack (BC)              +10.52 ps
+router DRC violations              0
+unrouted nets                      none
+run time                           29.5 min
+peak memory                        12.13 GB
+check                              passed
+=================================  ==================
+
+Its worst setup path runs from the port ``i_fetch_result`` into a partial
+product register of the multiplier ``u_mul``, and its worst hold path from
+``i_rr_r`` to the write data of a working-set macro.
 

@@ -199,7 +199,7 @@ Closure figures of the tracker:
 | --- | --- | --- | --- |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +781.5 ps (the abort path from APB into the writer), ICG enable +2,511.1 ps, 182,643 cells, 57 RAM macros | `make synth SYNTH_TOP=lh_trk` |
 | Proofs: job queue, one measurement per track and one track per measurement, table written only in the commit, distinct live IDs, fetch and writer progress bounds | every proof passes and its cover run reaches its target | 6 of 6 unbounded, 6 of 6 covers reached | `make formal` |
-| Layout of the units within 40,000 cells | every net routed, no DRC violation, no negative setup or hold slack at either corner | `lh_trk_fetch` passes on the grid of `syn/pdn.tcl`, `lh_trk_wr` on the release RTL and `lh_trk_ctrl` on the platform's grid; `lh_trk_predict` (29,680 cells) has not been laid out on the release RTL (see the known issues) | `make pnr LH_UNIT=<unit>` |
+| Layout of the units within 40,000 cells | every net routed, no DRC violation, no negative setup or hold slack at either corner | `lh_trk_fetch` passes on the grid of `syn/pdn.tcl`, `lh_trk_wr` and `lh_trk_predict` on the release RTL (the latter in its second attempt) and `lh_trk_ctrl` on the platform's grid | `make pnr LH_UNIT=<unit>` |
 
 The tracker is above 40,000 cells, so it is laid out unit by unit.
 
@@ -308,7 +308,7 @@ Sign-off figures:
 | Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 30 of 30: 22 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,504.0 ps, 666,578 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
-| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 17 of 18 finished runs pass, among them `lh_ctrl` and `lh_trk_wr` on the release RTL, `lh_trk_fetch` and `lh_mapx` on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, and the first run of `lh_trk_fetch` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
+| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 18 of 19 finished runs pass, among them `lh_ctrl`, `lh_trk_wr` and `lh_trk_predict` on the release RTL, `lh_trk_fetch` and `lh_mapx` on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, and two runs of `lh_trk_predict` in the power-grid checks (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass on the netlist of the release RTL, 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
@@ -372,6 +372,8 @@ machine shared with other jobs.
 | `lh_trk_wr` | 13,618 | +1,571.27 ps | +31.21 ps (BC) | 0 | 19.1 min, 5.41 GB | pass |
 | `lh_trk_wr`, release RTL | 15,724 | +1,473.39 ps | +26.53 ps (BC) | 0 | 22.5 min, 6.44 GB | pass |
 | `lh_trk_predict`, before the wider covariance, on the platform's grid | 22,603 | | | 0 after detailed route | 28.3 min to the final report | stopped at the power-grid check (one 64x20 macro unconnected) |
+| `lh_trk_predict`, release RTL | 29,680 | | | | stopped in the grid step | two macro halos 1.1 um apart (PDN-0179) |
+| `lh_trk_predict`, release RTL, macros placed with a 4 um halo | 29,680 | +628.76 ps | +10.52 ps (BC) | 0 | 29.5 min, 12.13 GB | pass |
 
 The other modules of the five large Lhotse-ISAC units and the other units of
 the estimator (`lh_aoa_ctrl`, `lh_aoa_fetch`, `lh_aoa_wr` and both
