@@ -60,10 +60,11 @@ LH_RAM_MACROS += fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS  = $(foreach macro,$(LH_RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(LH_RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # The grid drops its core straps within 2 um of a macro. In the prediction
-# unit the macro placer left a 1.1 um strip between two such regions that the
-# grid could not supply (PDN-0179), so there the placer keeps 4 um, which
-# leaves at least 4 um between the regions.
-export MACRO_PLACE_HALO = $(if $(filter lh_trk_predict,$(LH_UNIT)),4 4,2 2)
+# unit and the delay-feedback stage the macro placer left strips of rows
+# between such regions that the grid could not supply (PDN-0179, PSM-0069),
+# so there the placer keeps 4 um, and no row comes within 2 um of a region.
+LH_WIDE_HALO_UNITS = lh_trk_predict lh_fft_sdf_stage
+export MACRO_PLACE_HALO = $(if $(filter $(LH_WIDE_HALO_UNITS),$(LH_UNIT)),4 4,2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan
