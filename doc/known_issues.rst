@@ -40,7 +40,7 @@ Not yet run or not met
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
   burst. An APB access in that cycle is tested (``aoa_reset``).
-* The estimator (153,921 cells after synthesis) is laid out unit by unit,
+* The estimator (154,710 cells after synthesis) is laid out unit by unit,
   and its beamformer (about 92,000 cells) as its two ``lh_aoa_dot``
   instances (30,376 and 33,591 cells). ``lh_aoa_snap`` passes every check.
   The layout of

@@ -359,7 +359,7 @@ The estimator ``lh_aoa`` is laid out from the same ``syn/config.mk`` and
 SDC, which read ``rtl/lh_aoa.f`` instead of ``rtl/lh_isac.f`` for every top
 whose name starts with ``lh_aoa``. The ports of the estimator and of its
 units get the same minimum and maximum delays as those of Lhotse-ISAC. The
-whole estimator has 153,921 cells after synthesis (``make synth
+whole estimator has 154,710 cells after synthesis (``make synth
 SYNTH_TOP=lh_aoa``), so it is laid out unit by unit like Lhotse-ISAC.
 
 The beamformer is over the limit. Its two stages are the two instances of

@@ -419,39 +419,41 @@ Release RTL
 
 The release RTL of the estimator adds the idle outputs of the datapath
 units, which hold the job end and the clock gate until every unit has
-drained, and the APB rule for a transfer that meets a reset. ``make synth
-SYNTH_TOP=lh_aoa SYNTH_CORES=4`` on it took 13 minutes in the flow's
-synthesis step at 0.6 GB, on a machine shared with the test suite:
+drained, the APB rule for a transfer that meets a reset, and the writer's
+rule for an ``ABORT`` that meets the final header. ``make synth
+SYNTH_TOP=lh_aoa SYNTH_CORES=8`` on it took 6.7 minutes at 0.7 GB on an
+otherwise quiet machine:
 
 ===================================  ==============
 Quantity                             Value
 ===================================  ==============
-cells                                153,921
+cells                                154,710
 flip-flops                           18,989
 RAM macros                           16 (64x22)
-total area (cells and macros)        21,312 um²
+total area (cells and macros)        21,393 um²
 endpoints timed                      19,725
-worst setup slack (WC)               +1,339.9 ps
+worst setup slack (WC)               +1,389.5 ps
 total negative slack (WC)            0
-worst slack at an ICG enable pin     +2,511.1 ps
+worst slack at an ICG enable pin     +2,510.8 ps
 ===================================  ==============
 
 ==================  ==========  ===========================================
 Unit                Slack (ps)  Worst path
 ==================  ==========  ===========================================
-``u_peak``          1,339.9     ``fit_step_r`` to ``f1_b_r`` (fit)
-``u_beam``          1,346.6     elevation twiddle to ``rr_r``
-``u_snap``          1,381.3     ``s3_ri_r`` to ``o_snap``
-``u_wr``            1,472.0     ``i_axi_awready`` to ``next_addr_r``
-``u_ctrl``          1,754.1     ``i_apb_paddr`` to ``queue_r``
-``u_fetch``         1,774.0     ``entry_addr_r`` to ``entry_res_r``
+``u_beam``          1,389.5     ``ii_r`` to ``sum_re_r`` (elevation stage)
+``u_peak``          1,395.7     ``fit_step_r`` to ``f1_b_r`` (fit)
+``u_snap``          1,453.4     ``s3_rr_r`` to ``o_snap``
+``u_wr``            1,512.2     ``i_axi_awready`` to ``next_addr_r``
+``u_ctrl``          1,605.9     ``i_apb_paddr`` to ``queue_r``
+``u_fetch``         1,881.5     ``entry_left_r`` to ``entry_res_r``
 ports               1,992.7     a register to ``o_axi_wdata``
 ==================  ==========  ===========================================
 
 ``make gate-reset GATE_TOP=lh_aoa`` passes on this netlist (52 output
-checks, 12 register reads, compile 21 s at 1.5 GB, run 17 s), and ``make
-gate-test GATE_TOP=lh_aoa`` passes ``aoa_errors`` on it (flatten 55 s,
-Verilator 3 minutes at 1.8 GB, C++ compile 17 minutes at 2.8 GB, run 10 s).
+checks, 12 register reads, 23 s in all). On the netlist before the writer's
+change, ``make gate-test GATE_TOP=lh_aoa`` passed ``aoa_errors`` (flatten
+55 s, Verilator 3 minutes at 1.8 GB, C++ compile 17 minutes at 2.8 GB, run
+10 s).
 
 Tracker
 -------

@@ -104,7 +104,7 @@ are in `doc/aoa_microarchitecture.rst`, `doc/aoa_fetch.rst` and
 | Results against the transaction-level model | every word equal | equal on every entry and header word of the suite | `make test` |
 | Model against a double-precision NumPy beamscan | within the bounds of `dv/scripts/check_aoa.py` | pass on 582 and 422 cells | `make run-aoa_model`, `make run-aoa_scene` |
 | Mutation rows M042 to M071 | each killed, proved equivalent with eqy or one of at most two waivers | 27 killed, M061 proved equivalent, M043 waived (29 rows, M049 is retired in `dv/mutants_retired.txt`) | `make mutants` (in the last `.ci/run`) |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,339.9 ps, ICG enable +2,511.1 ps, 153,921 cells | `make synth SYNTH_TOP=lh_aoa` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,389.5 ps, ICG enable +2,510.8 ps, 154,710 cells | `make synth SYNTH_TOP=lh_aoa` |
 | Four Lhotse-ISAC blocks of a 4 x 4 array, three targets at M = 128, 20 dB SNR, the estimator on block 0's list | each direction within 0.01 of the scene along each axis (estimator specification) and within the NumPy beamscan bounds | errors up to 0.0046, design within 1e-5 of NumPy, every result word equal to the model | `make chain-aoa` |
 
 The estimator's mutation rows were drawn with one test per unit file, the
@@ -239,7 +239,7 @@ and `MAP_EXPORT_EN = 0`. The default build has 666,578 cells after
 synthesis, so `make pnr` lays it out unit by unit, by default the units
 within 40,000 cells (`lh_axi_mst`, `lh_mapx`, `lh_ctrl`, `lh_ingest`). The
 larger units have no size parameters of their own and are laid out one
-module further down, and the estimator (153,921 cells) unit by unit in the
+module further down, and the estimator (154,710 cells) unit by unit in the
 same way (see `doc/layout.rst` and the known issues).
 
 ## Measured results
