@@ -70,8 +70,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # Floorplan
 # The tracker's fetch unit is mostly its measurement RAM (14 macros of 512x8
 # beside 520 um2 of cells), whose macros and halos leave the macro placer no
-# tiling at 40%.
-export CORE_UTILIZATION  = $(if $(filter lh_trk_fetch,$(LH_UNIT)),20,40)
+# tiling at 40%. The delay-feedback stage's 14 line-buffer macros with their
+# 4 um halos do not fit at 40% either (MPL-0065).
+export CORE_UTILIZATION  = $(if $(filter lh_trk_fetch,$(LH_UNIT)),20,$(if $(filter lh_fft_sdf_stage,$(LH_UNIT)),30,40))
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
