@@ -211,10 +211,14 @@ Kalman tracker
   ``lh_trk_assoc`` and ``lh_trk_update`` are over the limit, and their
   modules ``lh_trk_gate``, ``lh_trk_birth`` and ``lh_trk_kalman`` have not
   been laid out, nor has the rest of those two units.
-* The layout of ``lh_fft_sdf_stage`` of delay 128, which passed with RAM
-  macros, was made on the platform's power grid, before ``syn/pdn.tcl`` added
-  straps over the macros, and has not been laid out again. ``lh_mapx``
-  passes every check on the new grid.
+* With a macro placement halo equal to the grid's 2 um macro halo, the power
+  grid depends on where the macro placer puts the macros. Strips of rows
+  between macro regions stopped ``lh_trk_predict`` in the grid step
+  (PDN-0179) and ``lh_fft_sdf_stage`` of delay 128 at the supply check
+  (PSM-0069), so these two units place their macros with a 4 um halo, and the
+  stage is floorplanned at 30%. ``lh_mapx`` and ``lh_trk_fetch`` pass with
+  the 2 um halo. A unit laid out for the first time can still meet the same
+  fault, which the grid step or the supply check reports before placement.
 * The tracker's proofs run at small sizes. Association is proved for two
   tracks and two measurements, where a job has one pass per round and no
   third round, and its induction must be longer than a job, so it does not

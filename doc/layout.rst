@@ -162,7 +162,7 @@ which is how the modules below were sized.
 Module and parameters                      Cells       Layout
 =========================================  ==========  ======================
 ``lh_fft_rotator:SPAN=256,SPATIAL=0``      34,857      laid out, passed
-``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, passed
+``lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``   6,527       laid out, passed, again on the grid
 ``lh_refdiv_lane``                         19,098      laid out, passed
 =========================================  ==========  ======================
 
@@ -325,6 +325,17 @@ check                              passed
 With the margin the flow inserted 191 hold buffers in clock tree synthesis
 and 35 more after global route, and the layout has 155 more standard cells
 than the first attempt.
+
+Those two runs used the platform's grid. On the grid of ``syn/pdn.tcl``
+(``make pnr LH_UNIT=lh_fft_sdf_stage:DELAY=128,TRIVIAL=0``) the first run
+stopped at the supply check after the grid (PSM-0069), because a 9.7 um row
+segment between two line-buffer macros had lost its M2 to M5 vias. With the
+macros placed with a 4 um halo, the second stopped in macro placement
+(MPL-0065), because the macros and halos did not fit at 40%. The third, at
+30% utilization, passes every check: 6,527 cells (9,297 after layout),
++1,643.68 ps setup at WC from ``i_valid`` to ``o_data``, +9.38 ps hold at BC
+from the line buffer's ``low_r`` to a macro, no DRC violation, 32.4%
+utilization, 9.1 minutes at 5.19 GB.
 
 The rotator of the 256-point span, the largest module of the transform core
 below 40,000 cells, passed every check in its first attempt:
