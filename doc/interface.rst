@@ -197,6 +197,12 @@ event is the symbol's first useful sample for a symbol that finds both
 buffers full, the abort for an abort, and for a symbol whose reference can no
 longer arrive the cycle the transforms reach that symbol.
 
+The framer works on the joined beats behind the skew FIFOs, so with skewed
+streams a sample counts as accepted, for framing and for a full-buffer drop,
+once the last of the four channels has delivered its beat. The time stamp,
+``ABORT`` and ``COMMIT`` are judged at channel 0's port instead (Abort, errors
+and reset).
+
 A channel of a processed symbol is blank when all its divided subcarriers are
 zero. This is always the case when the reference has no unmasked subcarrier,
 where a subcarrier is masked by zero power, a level error, a scale register of
