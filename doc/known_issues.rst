@@ -65,13 +65,6 @@ Not yet run or not met
   exponent would exceed 127, which needs a frame exponent above about 108.
   The RTL only asserts that it does not happen.
 
-
-* The last ``.ci/run`` (``make ci``) took 254.6 CPU-minutes, measured while
-  a synthesis and a gate-level build shared the machine. At that figure a
-  2-core machine needs about 127 minutes, above the two-hour limit. Part of
-  the figure is the load of the shared machine, which we could not separate
-  out in the same run.
-
 Open points
 -----------
 

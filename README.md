@@ -176,7 +176,7 @@ and software uses `sw/lh_trk_regs.h`.
 | Slow targets at `M` = 128, 256 and 512 for 2,000 jobs at the reset registers | no miss | no miss | `make run-trk_tr1_slow` |
 | Model against a double-precision Kalman filter on the model's own assignments | within the accuracy table of the specification | met on 45,048 track states of three scenes (the model's scene, one of 2,000 jobs and one of 300 jobs with `M` stepping through 512, 128 and 256): largest error 0.010 of its bound for `r`, 0.031 for `v`, 0.002 for `p_rr`, 0.001 for `p_rv` and 0.016 for `p_vv` | `make run-trk_model_accuracy` |
 | Mutation rows M072 to M101, drawn across the tracker's units with the same script | each killed, proved equivalent with eqy or one of at most two waivers | 28 killed (M073, M074 and M088 by the test they moved to), M079 and M093 waived | `make mutants MUTANTS="M072 ... M101"` |
-| Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,734 of 2,754 (99.3%), branches 1,912 of 1,927 (99.2%), 63 of 63 points | `make coverage` (in the last `.ci/run`) |
+| Line and branch coverage of the tracker, cover points of its test plan | at least 90%, every point hit | lines 2,735 of 2,754 (99.3%), branches 1,913 of 1,927 (99.3%), 63 of 63 points | `make coverage` (in the last `.ci/run`) |
 
 The chain test runs Lhotse-ISAC on the three-target scene at 20 dB SNR for
 16 frames of 128 symbols with the detector on. The targets move at -160,
@@ -300,8 +300,8 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests, all three blocks | every test passes | 277 of 277 in the last `.ci/run`. The suite now has 283 tests, and the six tracker tests added since (`trk_error_beats`, `trk_order_gap`, `trk_busy_reads`, `trk_simul_clear`, `trk_simul_idle`, `trk_simul_abort_phases`) were not in that run | `make test` |
-| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,251 of 4,251 (100.0%), branches 2,492 of 2,496 (99.8%); the estimator lines 2,028 of 2,036 (99.6%), branches 1,516 of 1,524 (99.5%); the tracker lines 2,734 of 2,754 (99.3%), branches 1,912 of 1,927 (99.2%); the shared files 89 of 89 and 40 of 40, in the last `.ci/run` | `make coverage` (in CI as `make coverage-report` after `make test`) |
+| Unit and top-level tests, all three blocks | every test passes | 299 of 299 in the last `.ci/run` | `make test` |
+| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,251 of 4,251 (100.0%), branches 2,492 of 2,496 (99.8%); the estimator lines 2,029 of 2,036 (99.7%), branches 1,517 of 1,524 (99.5%); the tracker lines 2,735 of 2,754 (99.3%), branches 1,913 of 1,927 (99.3%); the shared files 89 of 89 and 40 of 40, in the last `.ci/run` | `make coverage` (in CI as `make coverage-report` after `make test`) |
 | Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the tracker's test plan | every point hit | 63 of 63 | `make coverage` |
@@ -317,14 +317,13 @@ Sign-off figures:
 | One tracker test on its netlist | `trk_errors` passes | pass on the netlist of the release RTL | `make gate-test GATE_TOP=lh_trk` |
 
 The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
-cache took 45 minutes on 8 cores, shared with the synthesis of Lhotse-ISAC
-and a gate-level build, and 254.6 CPU-minutes over its steps: `make test`
-177.3 (builds 52.6, simulations 95.0, the rest mostly the Python checks
-after them, 32.0 minutes wall), `make formal` 27.4 (30
-runs beside the suite), `make mutants` 49.2 (93 rows), and lint,
-elaboration and the coverage report under a minute together. That is above
-the 180 CPU-minutes that let it finish on 2 cores inside the two-hour limit
-(see the known issues). The mutation copies build from the compiler cache
+cache took 21.7 minutes on 8 cores, beside the C++ build of a gate-level
+test, and 162.3 CPU-minutes over its steps: `make test` 109.6 (builds 36.4,
+simulations 50.9, the rest mostly the Python checks after them, 16.0
+minutes wall), `make formal` 20.8 (30 runs beside the suite), `make mutants`
+31.3 (93 rows), and lint, elaboration and the coverage report under a minute
+together. That is within the 180 CPU-minutes that let it finish on 2 cores
+inside the two-hour limit. The mutation copies build from the compiler cache
 of the suite, which needs ccache's sloppiness options for the precompiled
 header and a fixed number of output files (`--output-groups 8`).
 The top-level testbench compiles each task as a function of its
