@@ -393,7 +393,8 @@ Unit                                      Cells   Layout
 ``lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7``   30,376  not yet laid out
 ``lh_aoa_dot:IN_W=20,OUT_W=22,TAG_W=68``  33,591  not yet laid out
 ``lh_aoa_peak``                           21,670  stopped in detailed route
-``lh_aoa_wr``                             13,947  not yet laid out
+``lh_aoa_wr``                             13,947  laid out on the release RTL
+                                                  (13,814), passed
 ========================================  ======  =========================
 
 The count of ``lh_aoa_beam`` is that of the synthesis in the estimator's
@@ -453,6 +454,12 @@ after synthesis, 19,101 after layout), the snapshot unit passes every check:
 ``s3_ir_r``), +24.94 ps hold at BC from ``i_rst_n`` to ``s3_valid_r``, no DRC
 violation, 42.4% utilization, 21.8 minutes at 7.28 GB on an otherwise quiet
 machine.
+
+The writer passes every check in its first layout, on the release RTL
+(``make pnr LH_UNIT=lh_aoa_wr``, 13,814 cells after synthesis, 14,304 after
+layout): +1,347.71 ps setup at WC from a data register to ``o_axi_wdata``,
++32.16 ps hold at BC from ``i_axi_bresp`` to ``o_axi_error``, no DRC
+violation, 41.5% utilization, 14.6 minutes at 6.36 GB.
 
 Tracker
 -------
