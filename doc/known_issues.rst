@@ -42,14 +42,14 @@ Not yet run or not met
   burst. An APB access in that cycle is tested (``aoa_reset``).
 * The estimator (154,710 cells after synthesis) is laid out unit by unit,
   and its beamformer (about 92,000 cells) as its two ``lh_aoa_dot``
-  instances (30,376 and 33,591 cells). ``lh_aoa_snap`` and ``lh_aoa_wr`` pass
-  every check.
+  instances (30,376 and 33,591 cells). ``lh_aoa_snap``, ``lh_aoa_ctrl`` and
+  ``lh_aoa_wr`` pass every check.
   The layout of
   ``lh_aoa_peak`` (21,670 cells) was stopped in the first iteration of
   detailed route, at 20% with no violation, after 135 minutes on a machine
   shared with the test suite. Its timing after global route was +1,380.6 ps
-  setup at WC and +10.2 ps hold at BC. ``lh_aoa_ctrl``, ``lh_aoa_fetch``
-  and both ``lh_aoa_dot`` instances have not been laid out,
+  setup at WC and +10.2 ps hold at BC. ``lh_aoa_fetch`` and both
+  ``lh_aoa_dot`` instances have not been laid out,
   and the rest of the beamformer (the azimuth buffer, its read multiplexers
   and the control) has no layout of its own.
 * The channel map's reorder buffers are on four register-file macros

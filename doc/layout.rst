@@ -385,7 +385,8 @@ Cells after synthesis, from ``make pnr PNR_STOP=synth`` with the unit as
 ========================================  ======  =========================
 Unit                                      Cells   Layout
 ========================================  ======  =========================
-``lh_aoa_ctrl``                           11,482  not yet laid out
+``lh_aoa_ctrl``                           11,482  laid out on the release RTL
+                                                  (11,375), passed
 ``lh_aoa_fetch``                          18,732  not yet laid out
 ``lh_aoa_snap``                           17,786  laid out, passed, again on the
                                                   release RTL (17,580)
@@ -460,6 +461,11 @@ The writer passes every check in its first layout, on the release RTL
 layout): +1,347.71 ps setup at WC from a data register to ``o_axi_wdata``,
 +32.16 ps hold at BC from ``i_axi_bresp`` to ``o_axi_error``, no DRC
 violation, 41.5% utilization, 14.6 minutes at 6.36 GB.
+The control unit passes every check in its first layout as well (``make pnr
+LH_UNIT=lh_aoa_ctrl``, 11,375 cells after synthesis, 12,658 after layout):
++1,440.85 ps setup at WC from ``i_apb_paddr`` into the job queue
+``queue_r``, +32.96 ps hold at BC from ``i_apb_psel`` to ``pready_r``, no DRC
+violation, 43.3% utilization, 15.6 minutes at 6.05 GB.
 
 Tracker
 -------

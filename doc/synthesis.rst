@@ -450,10 +450,10 @@ ports               1,992.7     a register to ``o_axi_wdata``
 ==================  ==========  ===========================================
 
 ``make gate-reset GATE_TOP=lh_aoa`` passes on this netlist (52 output
-checks, 12 register reads, 23 s in all). On the netlist before the writer's
-change, ``make gate-test GATE_TOP=lh_aoa`` passed ``aoa_errors`` (flatten
-55 s, Verilator 3 minutes at 1.8 GB, C++ compile 17 minutes at 2.8 GB, run
-10 s).
+checks, 12 register reads, 23 s in all), and ``make gate-test
+GATE_TOP=lh_aoa JOBS=3`` passes ``aoa_errors`` on it (flatten 25 s,
+Verilator 2 minutes at 1.9 GB, C++ compile 74 minutes at 5.2 GB, nearly all
+of it one 20 MB file of the netlist, run 13 s).
 
 Tracker
 -------

@@ -308,7 +308,7 @@ Sign-off figures:
 | Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 30 of 30: 22 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,504.0 ps, 666,578 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
-| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 20 of 21 finished runs pass, among them `lh_ctrl`, `lh_trk_wr`, `lh_trk_predict` and `lh_aoa_wr` on the release RTL, `lh_trk_fetch`, `lh_mapx` and `lh_fft_sdf_stage` of delay 128 on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, two runs of `lh_trk_predict` and one of `lh_fft_sdf_stage` in the power-grid checks, and one of `lh_fft_sdf_stage` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
+| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 21 of 22 finished runs pass, among them `lh_ctrl`, `lh_trk_wr`, `lh_trk_predict`, `lh_aoa_ctrl` and `lh_aoa_wr` on the release RTL, `lh_trk_fetch`, `lh_mapx` and `lh_fft_sdf_stage` of delay 128 on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, two runs of `lh_trk_predict` and one of `lh_fft_sdf_stage` in the power-grid checks, and one of `lh_fft_sdf_stage` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass on the netlist of the release RTL, 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
@@ -366,6 +366,7 @@ machine shared with other jobs.
 | `lh_fft_rotator:SPAN=256,SPATIAL=0` | 34,857 | +1,212.12 ps | +13.15 ps (WC) | 0 | 85.9 min, 10.41 GB | pass |
 | `lh_aoa_snap` | 17,786 | +1,703.85 ps | +25.35 ps (BC) | 0 | 163.3 min, 6.29 GB | pass |
 | `lh_aoa_snap`, release RTL | 17,580 | +1,657.95 ps | +24.94 ps (BC) | 0 | 21.8 min, 7.28 GB | pass |
+| `lh_aoa_ctrl`, release RTL | 11,375 | +1,440.85 ps | +32.96 ps (BC) | 0 | 15.6 min, 6.05 GB | pass |
 | `lh_aoa_wr`, release RTL | 13,814 | +1,347.71 ps | +32.16 ps (BC) | 0 | 14.6 min, 6.36 GB | pass |
 | `lh_aoa_peak` | 21,670 | +1,380.62 ps after global route | +10.20 ps (BC) after global route | | stopped in detailed route after 135 min | no figure |
 | `lh_trk_fetch`, at 20% utilization | 3,745 | +1,692.23 ps | +16.63 ps (BC) | 0 | 14.6 min, 4.34 GB | pass |
@@ -379,7 +380,7 @@ machine shared with other jobs.
 | `lh_trk_predict`, release RTL, macros placed with a 4 um halo | 29,680 | +628.76 ps | +10.52 ps (BC) | 0 | 29.5 min, 12.13 GB | pass |
 
 The other modules of the five large Lhotse-ISAC units and the other units of
-the estimator (`lh_aoa_ctrl`, `lh_aoa_fetch` and both
+the estimator (`lh_aoa_fetch` and both
 `lh_aoa_dot` instances) have not been laid out, nor have the modules of the
 tracker's association and update units (`lh_trk_gate`, `lh_trk_birth` and
 `lh_trk_kalman`).
