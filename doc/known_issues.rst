@@ -52,6 +52,11 @@ Not yet run or not met
   ``lh_aoa_dot`` instances have not been laid out,
   and the rest of the beamformer (the azimuth buffer, its read multiplexers
   and the control) has no layout of its own.
+* The estimator's specification does not say whether a register read returns
+  the state of its setup cycle or of its access cycle. A ``JOBS_DONE`` read
+  whose access cycle follows the job's end returns the old count, while a
+  W1C and ``COUNT_CLEAR`` take effect in their access cycle, and
+  ``aoa_end_requests`` accepts either reading for the read.
 * The channel map's reorder buffers are on four register-file macros
   (``fakeregfile_128x64``), whose Liberty files state neither the polarity of
   the write mask nor what a read of a word being written returns. Our models
