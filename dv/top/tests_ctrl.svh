@@ -1,7 +1,6 @@
 // APB transfers across reset, drops counted at their decision, COMMIT at a frame start
 
-localparam int CTRL_COMMIT_BIT = 1;
-localparam logic [31:0] IRQ_SYM_DROPPED_BIT = 32'h4;
+localparam logic [31:0] IRQ_SYM_DROPPED_BIT = 32'h1 << IRQ_SYM_DROPPED;
 localparam longint APB_READY_WAIT = 16;
 localparam longint APB_LOCK_LEAD = 40;
 
@@ -10,7 +9,7 @@ longint commit_write_cycle = -1;
 
 always @(posedge clk) begin
   if (rst_n && apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_CTRL &&
-      apb_pwdata[CTRL_COMMIT_BIT])
+      apb_pwdata[CTRL_COMMIT])
     commit_write_cycle = cycle;
 end
 
@@ -23,9 +22,9 @@ task automatic wait_ch0_sample(longint sample);  /*verilator no_inline_task*/
   while (longint'(ch0_cycle.size()) <= ch0_sample_beat(sample)) @(posedge clk);
 endtask
 
-// One APB write driven on the port with its access phase in a given cycle.
-// The host is locked out meanwhile, so a read of another process cannot
-// shift the write.
+// One APB transfer driven on the port with its access phase in a given
+// cycle. The host is locked out meanwhile, so a transfer of another process
+// cannot shift it.
 task automatic apb_transfer_at(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
                                longint access_cycle, output logic [31:0] rdata,
                                output longint done_cycle,
