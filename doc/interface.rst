@@ -149,24 +149,36 @@ channel 0 accepts the beat that holds the frame's first sample. The time stamp
 is written into every header of the frame (map, channel map and list). Blocks
 that share the time base and the marker stamp the same frame with the same
 value, whatever their sequence numbers, so a user that combines the maps of
-several blocks compares time stamps, not sequence numbers. When ``ENABLE`` is clear at a frame
-boundary the framer returns to idle after the last sample of the frame, and
-waits for ``ENABLE`` and a marker again. ``MARKER_OFFSET``, ``CP_COUNT`` and the
-CP table are taken when the framer leaves idle and cannot be written while it
-runs.
+several blocks compares time stamps, not sequence numbers.
+
+``ENABLE`` is judged in the cycle ``T`` in which a frame starts at channel 0's
+port (Abort, errors and reset). A frame starts only if ``ENABLE`` is set in
+``T``, and a ``CTRL`` write acts after its access cycle. A write that clears
+``ENABLE`` with its access cycle in ``T - 1`` or earlier therefore ends the run
+with the frame before, and one with its access cycle in ``T`` or later lets the
+frame start and complete. Either way the framer returns to idle after the last
+sample of the last frame that started, and waits for ``ENABLE`` and a marker
+again. ``MARKER_OFFSET``, ``CP_COUNT`` and the CP table are taken when the
+framer leaves idle and cannot be written while it runs.
 
 Frame contexts
 ~~~~~~~~~~~~~~
 
 The block keeps three frame contexts. At each frame start the frame takes a
-free context together with a snapshot of the committed configuration, and
-every later step of that frame uses its snapshot, even while the next frame
-runs under new settings. The context is released when the frame's last header
-has been acknowledged by memory: the map header, with ``CHAN_EN`` in the
-frame's snapshot also the channel map header, and with ``CFAR_EN`` also the
-list header. If no context is free at a frame start, the whole frame is
-skipped: its symbols are counted in ``SYM_FRAMED`` and ``SYM_DROPPED`` as they
-pass, ``FRAMES_SKIPPED`` counts the frame, and nothing of it is written.
+free context together with a snapshot of the committed configuration, and every
+later step of that frame uses its snapshot, even while the next frame runs
+under new settings. Both are decided at channel 0's port. A context is free for
+a frame that starts in ``T`` when its release has taken effect by the end of
+``T``. The frame takes it, its sequence number and its snapshot at the end of
+cycle ``T + 1``, once an ``ABORT`` can no longer cancel the start, so
+``STATUS.CTX_LIVE`` and ``FRAME_SEQ`` show the frame from ``T + 2``. For the
+refusal of base address writes the context counts as live from ``T + 1``. The
+context is released when the frame's last header has been acknowledged by
+memory: the map header, with ``CHAN_EN`` in the frame's snapshot also the
+channel map header, and with ``CFAR_EN`` also the list header. If no context is
+free at a frame start, the whole frame is skipped: its symbols are counted in
+``SYM_FRAMED`` and ``SYM_DROPPED`` as they pass, ``FRAMES_SKIPPED`` counts the
+frame, and nothing of it is written.
 
 Every frame start, skipped or not, takes the next frame sequence number (0
 after reset, then 1, 2, ...). Software sees a skipped frame as a gap in the
@@ -199,9 +211,9 @@ longer arrive the cycle the transforms reach that symbol.
 
 The framer works on the joined beats behind the skew FIFOs, so with skewed
 streams a sample counts as accepted, for framing and for a full-buffer drop,
-once the last of the four channels has delivered its beat. The time stamp,
-``ABORT`` and ``COMMIT`` are judged at channel 0's port instead (Abort, errors
-and reset).
+once the last of the four channels has delivered its beat. The frame start
+itself is judged at channel 0's port instead (Abort, errors and reset): the
+time stamp, ``ENABLE``, ``ABORT``, ``COMMIT`` and the free context.
 
 A channel of a processed symbol is blank when all its divided subcarriers are
 zero. This is always the case when the reference has no unmasked subcarrier,
@@ -380,6 +392,7 @@ Register           Bits     Reset  Field
 ``CTRL``           [0]      0      ``ENABLE``: run; cleared by ``ABORT``
 ``CTRL``           [1]      0      ``COMMIT``: write 1 to request; reads 1 until the
                                    shadow configuration is applied at a frame start
+                                   that no ``ABORT`` cancels
 ``CTRL``           [2]      0      ``ABORT``: write 1 to abort the run; reads 0
 ``CTRL``           [3]      0      ``CYCLES_CLEAR``: write 1 to clear the cycle
                                    counters; reads 0
@@ -454,8 +467,10 @@ Refused writes
 A write is judged in its setup cycle, where ``PWDATA`` is already valid, so
 ``PREADY`` and ``PSLVERR`` come from flops. Run settings and table banks are
 judged by their state in the setup cycle, and base registers by the contexts
-as they stand in the access cycle (a context taken at the end of the setup
-cycle refuses the write).
+as they stand in the access cycle. A frame that starts in ``T`` holds its
+context from ``T + 1`` for this rule (Frame contexts), so a base write whose
+access cycle is ``T + 1`` or later is refused, and one whose access cycle is
+``T`` is accepted and applies to that frame.
 
 Each case below gets ``PSLVERR`` and leaves every register and table as it was:
 
@@ -847,6 +862,14 @@ Simultaneous requests
    * - ``ENABLE`` cleared during a frame
      - the frame completes and the framer goes idle at its end, also when
        ``ENABLE`` is set again before the end
+   * - ``CTRL`` write that clears ``ENABLE`` with its access cycle in ``T`` of
+       a frame
+     - the frame starts and completes, and the framer goes idle at its end. With
+       the access cycle in ``T - 1`` the frame does not start
+   * - ``COMMIT`` pending and ``ABORT`` in cycle ``T``
+     - the start is cancelled and applies nothing: ``COMMIT`` and
+       ``COMMIT_PENDING`` read 1 in every cycle until a later frame start
+       applies the commit
    * - ``ENABLE`` set while symbols of the previous run still wait for their
        transforms
      - those symbols are dropped first as in the idle ``ABORT`` case above,
