@@ -53,7 +53,6 @@ module lh_ctrl
     input logic [STAMP_W-1:0] i_frame_stamp,
     input logic               i_frame_end,
     input logic [  CTX_W-1:0] i_frame_end_ctx,
-    input logic               i_frame_skipped,
     input logic               i_framer_running,
     input logic               i_abort_late,
     input logic               i_sym_framed,
@@ -104,6 +103,8 @@ module lh_ctrl
   logic [NUM_CTX-1:0] ctx_live;
   logic [NUM_CTX-1:0] ctx_live_next;
   logic ctx_released;
+  logic start_taken;
+  logic start_skipped;
   logic [NUM_IRQ-1:0] irq_events;
   logic [NUM_GATES-1:0] cg_force;
   logic [NUM_GATES-1:0] gate_en;
@@ -168,7 +169,7 @@ module lh_ctrl
       .o_next_cfg       (next_cfg),
       .i_port_start     (i_port_start),
       .i_port_cancel    (i_port_cancel),
-      .i_frame_start    (i_frame_start),
+      .i_start_taken    (start_taken),
       .i_framer_running (i_framer_running),
       .i_busy           (i_busy),
       .i_axi_outstanding(i_axi_outstanding),
@@ -237,6 +238,8 @@ module lh_ctrl
       .i_rst_n            (i_rst_n),
       .i_next_cfg         (next_cfg),
       .i_abort            (o_abort || i_abort_late),
+      .i_port_start       (i_port_start),
+      .i_port_cancel      (i_port_cancel),
       .i_frame_start      (i_frame_start),
       .i_frame_stamp      (i_frame_stamp),
       .i_frame_end        (i_frame_end),
@@ -263,6 +266,8 @@ module lh_ctrl
       .o_live             (ctx_live),
       .o_live_next        (ctx_live_next),
       .o_released         (ctx_released),
+      .o_start_taken      (start_taken),
+      .o_start_skipped    (start_skipped),
       .o_frame_seq        (frame_seq),
       .o_latency_last     (latency_last),
       .o_latency_max      (latency_max)
@@ -275,7 +280,7 @@ module lh_ctrl
       .i_sym_skipped    (i_sym_skipped),
       .i_sym_done       (i_sym_done),
       .i_sym_dropped    (i_sym_dropped),
-      .i_frame_skipped  (i_frame_skipped),
+      .i_frame_skipped  (start_skipped),
       .i_ref_error      (i_ref_error),
       .i_axi_error_burst(i_axi_error_burst),
       .i_gate_en        (gate_en),

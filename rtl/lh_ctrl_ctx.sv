@@ -1,7 +1,10 @@
 // Frame contexts
 //
-// A frame start takes the lowest free context and stores the configuration
-// that applies to it, together with the frame sequence number. While the frame
+// A frame start seen at channel 0's port takes the lowest free context in the
+// next cycle, once an abort can no longer cancel it, and stores the
+// configuration that applies to it, together with the frame sequence number
+// and time stamp. The framer picks the context up when the frame's first
+// sample has passed the skew FIFOs. While the frame
 // is in flight the context collects its flags and dropped-symbol count, and it
 // is released once every header writer has its B response. We also time each
 // frame from its last accepted sample to the response of its final list
@@ -19,6 +22,8 @@ module lh_ctrl_ctx
     input logic        i_abort,
 
     // Frame and symbol events
+    input logic               i_port_start,
+    input logic               i_port_cancel,
     input logic               i_frame_start,
     input logic [STAMP_W-1:0] i_frame_stamp,
     input logic               i_frame_end,
@@ -47,6 +52,8 @@ module lh_ctrl_ctx
     output logic            [NUM_CTX-1:0]       o_live,
     output logic            [NUM_CTX-1:0]       o_live_next,
     output logic                                o_released,
+    output logic                                o_start_taken,
+    output logic                                o_start_skipped,
     output logic            [  SEQ_W-1:0]       o_frame_seq,
     output logic            [       31:0]       o_latency_last,
     output logic            [       31:0]       o_latency_max
@@ -56,8 +63,15 @@ module lh_ctrl_ctx
 
   logic [NUM_CTX-1:0] live_r;
   logic [NUM_CTX-1:0] live_nxt;
+  logic ctx_free_nxt;
+  logic [CTX_W-1:0] ctx_next_nxt;
   logic ctx_free_r;
   logic [CTX_W-1:0] ctx_next_r;
+  logic port_start_r;
+  logic confirm;
+  logic start_free_r;
+  logic [CTX_W-1:0] start_ctx_r;
+  logic start_open_r;
   lh_ctx_cfg_t [NUM_CTX-1:0] cfg_r;
   logic [SEQ_W-1:0] next_seq_r;
   logic [SEQ_W-1:0] last_seq_r;
@@ -101,7 +115,11 @@ module lh_ctrl_ctx
   endfunction
 
   // Events by context
-  assign take = i_frame_start && ctx_free_r;
+  // A start is confirmed in the cycle after the port saw it, unless an abort
+  // cancelled it there. The free context is judged on the state at the end of
+  // the start cycle, which ctx_free_r and ctx_next_r hold now.
+  assign confirm = port_start_r && !i_port_cancel;
+  assign take = confirm && ctx_free_r;
   assign take_vec = ctx_onehot(take, ctx_next_r);
   assign end_vec = ctx_onehot(i_frame_end, i_frame_end_ctx);
   assign drop_vec = ctx_onehot(i_sym_dropped, i_sym_dropped_ctx);
@@ -116,15 +134,9 @@ module lh_ctrl_ctx
   assign map_done_vec = ctx_onehot(i_map_hdr_done, i_map_hdr_done_ctx);
   assign list_done_vec = ctx_onehot(i_list_hdr_done, i_list_hdr_done_ctx);
 
-  // An abort in the cycle of a frame start hits the frame that just started,
-  // because the framer drops that frame at once.
-  always_comb begin
-    abort_vec = '0;
-    if (i_abort) begin
-      if (take) abort_vec = take_vec;
-      else abort_vec = ctx_onehot(framing_r, framing_ctx_r);
-    end
-  end
+  // An abort hits the frame being framed, which may not have reached the
+  // framer yet
+  assign abort_vec = ctx_onehot(i_abort && framing_r, framing_ctx_r);
 
   // Release once every header writer is done
   always_comb begin
@@ -140,6 +152,15 @@ module lh_ctrl_ctx
     end
   end
 
+  // Lowest free context
+  always_comb begin
+    ctx_free_nxt = !(&live_nxt);
+    ctx_next_nxt = '0;
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
+      if (!live_nxt[c]) ctx_next_nxt = CTX_W'(c);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       live_r <= '0;
@@ -151,11 +172,26 @@ module lh_ctrl_ctx
       live_r <= live_nxt;
       map_wait_r <= map_wait_nxt;
       list_wait_r <= list_wait_nxt;
-      ctx_free_r <= !(&live_nxt);
-      ctx_next_r <= '0;
-      for (int c = NUM_CTX - 1; c >= 0; c--) begin
-        if (!live_nxt[c]) ctx_next_r <= CTX_W'(c);
+      ctx_free_r <= ctx_free_nxt;
+      ctx_next_r <= ctx_next_nxt;
+    end
+  end
+
+  // Start decision, held for the framer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_start_r <= 1'b0;
+      start_free_r <= 1'b1;
+      start_ctx_r  <= '0;
+      start_open_r <= 1'b0;
+    end else begin
+      port_start_r <= i_port_start;
+      if (confirm) begin
+        start_free_r <= ctx_free_r;
+        start_ctx_r  <= ctx_next_r;
       end
+      if (confirm) start_open_r <= 1'b1;
+      else if (i_frame_start) start_open_r <= 1'b0;
     end
   end
 
@@ -166,7 +202,7 @@ module lh_ctrl_ctx
       last_seq_r <= '0;
       cfg_r <= '0;
     end else begin
-      if (i_frame_start) begin
+      if (confirm) begin
         next_seq_r <= next_seq_r + 1'b1;
         last_seq_r <= next_seq_r;
       end
@@ -186,8 +222,8 @@ module lh_ctrl_ctx
       framing_r <= 1'b0;
       framing_ctx_r <= '0;
     end else begin
-      if (i_frame_start) begin
-        framing_r <= take && !i_abort;
+      if (confirm) begin
+        framing_r <= take;
         framing_ctx_r <= ctx_next_r;
       end else if (i_abort || (i_frame_end && i_frame_end_ctx == framing_ctx_r)) begin
         framing_r <= 1'b0;
@@ -205,7 +241,7 @@ module lh_ctrl_ctx
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (take_vec[c]) begin
-          aborted_r[c]   <= abort_vec[c];
+          aborted_r[c]   <= 1'b0;
           axi_error_r[c] <= 1'b0;
           overflow_r[c]  <= 1'b0;
           dropped_r[c]   <= '0;
@@ -277,13 +313,16 @@ module lh_ctrl_ctx
     end
   end
 
-  assign o_ctx_free = ctx_free_r;
-  assign o_ctx_next = ctx_next_r;
+  // For base writes a start seen now holds its context from the next cycle
+  assign o_ctx_free = start_free_r;
+  assign o_ctx_next = start_ctx_r;
   assign o_ctx_cfg = cfg_r;
   assign o_ctx_dropped = dropped_r;
   assign o_live = live_r;
-  assign o_live_next = live_nxt;
+  assign o_live_next = live_nxt | ctx_onehot(i_port_start && ctx_free_nxt, ctx_next_nxt);
   assign o_released = |release_vec;
+  assign o_start_taken = confirm;
+  assign o_start_skipped = confirm && !ctx_free_r;
   assign o_frame_seq = last_seq_r;
   assign o_latency_last = latency_last_r;
   assign o_latency_max = latency_max_r;
@@ -291,10 +330,21 @@ module lh_ctrl_ctx
 `ifndef SYNTHESIS
   // Offered context is free
   a_next_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctx_free |-> !live_r[o_ctx_next]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_free_r |-> !live_r[ctx_next_r]);
 
   a_free_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctx_free == !(&live_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctx_free_r == !(&live_r));
+
+  // Only the cycle after a port start can cancel it, and the framer starts
+  // only a confirmed frame
+  a_cancel_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_port_cancel |-> port_start_r);
+
+  a_frame_start_confirmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start |-> start_open_r);
+
+  a_no_abort_at_confirm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) confirm |-> !i_abort);
 
   // Per-context events name a live context
   a_drop_live :

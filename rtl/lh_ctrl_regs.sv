@@ -2,7 +2,8 @@
 //
 // Configuration registers are written into a shadow copy. A frame start seen
 // at channel 0's port with COMMIT pending copies the shadow aside, and the
-// framer's frame start moves that copy into the committed copy. The address is
+// next cycle moves that copy into the committed copy unless an abort cancels
+// the start there, which leaves the commit pending. The address is
 // decoded, the read data registered and every refusal decided in the APB setup
 // phase, so PREADY and PSLVERR leave flops and every access except the table
 // ports completes in its first access cycle. Writes land at the end of that
@@ -46,7 +47,7 @@ module lh_ctrl_regs
     output lh_ctx_cfg_t o_next_cfg,
     input  logic        i_port_start,
     input  logic        i_port_cancel,
-    input  logic        i_frame_start,
+    input  logic        i_start_taken,
     input  logic        i_framer_running,
     input  logic        i_busy,
     input  logic        i_axi_outstanding,
@@ -142,6 +143,7 @@ module lh_ctrl_regs
   logic abort_r;
   logic commit_pending_r;
   logic commit_staged_r;
+  logic commit_shown;
   lh_ctx_cfg_t shadow_r;
   lh_ctx_cfg_t staged_r;
   lh_ctx_cfg_t committed_r;
@@ -386,12 +388,12 @@ module lh_ctrl_regs
       SEL_ID: read_value = ID_VALUE;
       SEL_CTRL: begin
         read_value[CTRL_ENABLE] = enable_r;
-        read_value[CTRL_COMMIT] = commit_pending_r;
+        read_value[CTRL_COMMIT] = commit_shown;
       end
       SEL_STATUS: begin
         read_value[STATUS_IDLE] = idle;
         read_value[STATUS_RUNNING] = i_framer_running;
-        read_value[STATUS_COMMIT_PENDING] = commit_pending_r;
+        read_value[STATUS_COMMIT_PENDING] = commit_shown;
         read_value[STATUS_CTX_LIVE_LSB+:NUM_CTX] = i_ctx_live;
       end
       SEL_IRQ_STATUS: read_value[NUM_IRQ-1:0] = irq_status_r;
@@ -491,14 +493,15 @@ module lh_ctrl_regs
 
   // Control and commit
   // A commit is judged at the frame start seen at channel 0's port, as an
-  // abort is, and not when the framer gets the first sample out of the skew
-  // FIFOs two or more cycles later. The shadow is staged there, so writes in
-  // between belong to the next commit. When the framer drops that frame start
-  // (an abort in its port cycle, or ENABLE cleared before the sample arrives)
-  // the staged commit is pending again.
+  // abort is. The shadow is staged there, so later writes belong to the next
+  // commit, and it is applied in the next cycle. An abort in the port cycle
+  // cancels the start in that next cycle, and the staged commit is pending
+  // again. Reads in the cancel cycle already see it pending, so no read ever
+  // shows a commit that a cancelled start took.
   logic commit_write;
 
   assign commit_write = write && decode_r.sel == SEL_CTRL && i_apb_pwdata[CTRL_COMMIT];
+  assign commit_shown = commit_pending_r || (commit_staged_r && i_port_cancel);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -517,7 +520,7 @@ module lh_ctrl_regs
       else if (i_port_start) commit_pending_r <= 1'b0;
 
       if (i_port_start) commit_staged_r <= commit_pending_r;
-      else if (i_frame_start || i_port_cancel) commit_staged_r <= 1'b0;
+      else if (i_start_taken || i_port_cancel) commit_staged_r <= 1'b0;
     end
   end
 
@@ -529,7 +532,7 @@ module lh_ctrl_regs
       committed_r <= cfg_reset();
     end else begin
       if (i_port_start && commit_pending_r) staged_r <= shadow_r;
-      if (i_frame_start && commit_staged_r) committed_r <= staged_r;
+      if (i_start_taken && commit_staged_r) committed_r <= staged_r;
       if (write) begin
         case (decode_r.sel)
           SEL_FRAME_CFG: begin
@@ -766,25 +769,27 @@ module lh_ctrl_regs
   a_abort_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> !o_enable);
 
-  // Every frame start of the framer follows one seen at the port, and a start
-  // seen at the port ends in one frame start or one cancel
+  // A start seen at the port is taken or cancelled in the next cycle
   logic port_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) port_open_r <= 1'b0;
-    else if (i_port_start) port_open_r <= 1'b1;
-    else if (i_frame_start || i_port_cancel) port_open_r <= 1'b0;
+    else port_open_r <= i_port_start;
   end
 
   a_port_start_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_port_start |-> !port_open_r);
 
-  a_frame_start_seen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_start |-> port_open_r);
+  a_taken_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_taken |-> port_open_r);
 
   a_cancel_seen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_port_cancel |-> port_open_r && !i_frame_start);
+    i_port_cancel |-> port_open_r && !i_start_taken);
+
+  a_start_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    port_open_r |-> i_start_taken || i_port_cancel);
 
   a_staged_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_staged_r |-> port_open_r);

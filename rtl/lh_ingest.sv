@@ -6,9 +6,10 @@
 // banks are taken. Finished symbols and tokens are announced in order, and
 // every abort is acknowledged after the last entry announced before it.
 // Frame ends are reported when channel 0 accepts the beat that holds the
-// last sample, and frame starts are noted at the beat that holds the first,
-// so an abort or a commit is judged by port cycles and not by where the frame
-// boundary falls in the beat or how long the samples wait in the skew FIFOs.
+// last sample, and frame starts are decided at the beat that holds the first,
+// so the enable, an abort, a commit and the context are judged by port cycles
+// and not by where the frame boundary falls in the beat or how long the
+// samples wait in the skew FIFOs. The framer then follows that decision.
 module lh_ingest
   import lh_pkg::*;
 (
@@ -111,25 +112,22 @@ module lh_ingest
   logic [NUM_CH-1:0][SKEW_COUNT_W-1:0] skew_count;
   logic [NUM_CH-1:0][STREAM_W-1:0] skew_data;
   logic [MARK_W-1:0] mark_out;
-  logic [STAMP_W-1:0] stamp_out;
   logic join_pop;
 
   for (genvar ch = 0; ch < NUM_CH; ch++) begin : g_skew
     assign o_rx_tready[ch] = i_rst_n && !skew_full[ch];
 
-    // Channel 0 beats carry the time base of their port cycle, so a frame can
-    // be stamped with the cycle its first sample was accepted
     if (ch == 0) begin : g_marked
       lh_fifo #(
-          .WIDTH(STREAM_W + MARK_W + STAMP_W),
+          .WIDTH(STREAM_W + MARK_W),
           .DEPTH(SKEW_DEPTH)
       ) u_fifo (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
           .i_push (i_rx_tvalid[ch] && o_rx_tready[ch]),
-          .i_wdata({i_time, mark_in, i_rx_tdata[ch]}),
+          .i_wdata({mark_in, i_rx_tdata[ch]}),
           .i_pop  (join_pop),
-          .o_rdata({stamp_out, mark_out, skew_data[ch]}),
+          .o_rdata({mark_out, skew_data[ch]}),
           .o_empty(skew_empty[ch]),
           .o_full (skew_full[ch]),
           .o_count(skew_count[ch])
@@ -156,7 +154,6 @@ module lh_ingest
   logic beat_valid_r;
   logic beat_half_r;
   logic [MARK_W-1:0] beat_mark_r;
-  logic [STAMP_W-1:0] beat_stamp_r;
   logic [NUM_CH-1:0][STREAM_W-1:0] beat_r;
   logic sample_valid;
   logic sample_marked;
@@ -179,9 +176,8 @@ module lh_ingest
 
   always_ff @(posedge i_clk) begin
     if (join_pop) begin
-      beat_r       <= skew_data;
-      beat_mark_r  <= mark_out;
-      beat_stamp_r <= stamp_out;
+      beat_r      <= skew_data;
+      beat_mark_r <= mark_out;
     end
   end
 
@@ -253,6 +249,7 @@ module lh_ingest
   logic abort_defer_r;
   logic abort_fire;
   logic defer_active;
+  logic run_on;
   logic edge_sent_r;
   logic [CP_IDX_W:0] cp_idx_inc;
   logic [CP_IDX_W-1:0] cp_idx_wrap;
@@ -270,6 +267,7 @@ module lh_ingest
   // sample waits until that sample has reached us and the frame is open, and
   // then aborts that frame. Until then the framer runs on without the enable,
   // which control cleared with the abort.
+  logic start_seen_r;
   logic start_old_r;
 
   assign abort_defer  = i_abort && start_old_r;
@@ -291,7 +289,9 @@ module lh_ingest
   end
 
   // Frame, symbol and prefix position
-  assign take = run_sample && (frame_open_r || ((i_enable || defer_active) && !finish_r));
+  // A frame starts here exactly when its start was seen at the port.
+  assign run_on = i_enable || start_seen_r || defer_active;
+  assign take = run_sample && (frame_open_r || start_seen_r);
   assign frame_start = take && !frame_open_r;
   assign has_ctx = frame_start ? i_ctx_free : frame_has_ctx_r;
   assign last_sym = frame_start ? SYM_W'(flen_symbols(i_next_flen) - 1) : frame_last_sym_r;
@@ -324,16 +324,15 @@ module lh_ingest
       case (state_r)
         ST_IDLE: if (marker_take) state_nxt = ST_ARMED;
         ST_ARMED: begin
-          if (!i_enable && !defer_active) state_nxt = ST_IDLE;
+          if (!run_on) state_nxt = ST_IDLE;
           else if (sample_marked) state_nxt = (run_offset_r == '0) ? ST_RUN : ST_OFFSET;
         end
         ST_OFFSET: begin
-          if (!i_enable && !defer_active) state_nxt = ST_IDLE;
+          if (!run_on) state_nxt = ST_IDLE;
           else if (sample_valid && offset_left_r == '0) state_nxt = ST_RUN;
         end
         default: begin
-          if (((!i_enable && !defer_active) || abort_hold || finish_r) &&
-              (frame_done || !frame_open_r))
+          if ((!run_on || abort_hold || finish_r) && (frame_done || !frame_open_r))
             state_nxt = ST_IDLE;
         end
       endcase
@@ -454,8 +453,8 @@ module lh_ingest
   logic [MARKER_OFFSET_W-1:0] port_offset;
   logic first_start;
   logic start_beat;
-  logic start_seen_r;
   logic start_seen_nxt;
+  logic [STAMP_W-1:0] start_stamp_r;
 
   assign in_last_any = (state_r == ST_RUN) && frame_open_r && (sym_r == frame_last_sym_r) &&
       (cp_left_r == '0);
@@ -471,7 +470,6 @@ module lh_ingest
     start_seen_nxt = start_seen_r;
     if (start_beat && i_enable && !i_abort && !finish_r) start_seen_nxt = 1'b1;
     if (frame_start || abort_now || abort_hold || state_nxt == ST_IDLE) start_seen_nxt = 1'b0;
-    if (!i_enable && !i_abort && !abort_defer_r) start_seen_nxt = 1'b0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -512,9 +510,14 @@ module lh_ingest
     cp_lookup_r <= run_cp_table_r[cp_next_idx_r];
   end
 
-  // The start seen at the port ends in the frame start, or is dropped
+  // The start seen at the port ends in the frame start, or is cancelled by an
+  // abort in the next cycle
   assign o_port_start  = start_seen_nxt && !start_seen_r;
   assign o_port_cancel = start_seen_r && !start_seen_nxt && !frame_start;
+
+  always_ff @(posedge i_clk) begin
+    if (o_port_start) start_stamp_r <= i_time;
+  end
 
   // Bank ownership
   logic [NUM_BANKS-1:0] bank_busy_nxt;
@@ -618,7 +621,7 @@ module lh_ingest
   // Events
   assign o_running = (state_r != ST_IDLE);
   assign o_frame_start = frame_start;
-  assign o_frame_stamp = beat_stamp_r;
+  assign o_frame_stamp = start_stamp_r;
   assign o_frame_skipped = frame_start && !i_ctx_free;
   assign o_skip_frame = frame_num_r + 1'b1;
   assign o_frame_end = end_ahead;

@@ -273,7 +273,6 @@ module lh_isac
       .i_frame_stamp(frame_stamp),
       .i_frame_end(frame_end),
       .i_frame_end_ctx(frame_end_ctx),
-      .i_frame_skipped(frame_skipped),
       .i_framer_running(framer_running),
       .i_abort_late(abort_late),
       .i_sym_framed(sym_framed),
