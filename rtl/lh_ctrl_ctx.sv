@@ -313,12 +313,13 @@ module lh_ctrl_ctx
     end
   end
 
-  // For base writes a start seen now holds its context from the next cycle
   assign o_ctx_free = start_free_r;
   assign o_ctx_next = start_ctx_r;
   assign o_ctx_cfg = cfg_r;
   assign o_ctx_dropped = dropped_r;
   assign o_live = live_r;
+
+  // For base writes a start seen now holds its context from the next cycle
   assign o_live_next = live_nxt | ctx_onehot(i_port_start && ctx_free_nxt, ctx_next_nxt);
   assign o_released = |release_vec;
   assign o_start_taken = confirm;

@@ -264,14 +264,16 @@ module lh_ingest
 
   // Abort after a frame start seen at the port
   // An abort that comes a cycle or more after the beat holding a frame's first
-  // sample waits until that sample has reached us and the frame is open, and
-  // then aborts that frame. Until then the framer runs on without the enable,
-  // which control cleared with the abort.
+  // sample waits until the frame before has ended here, and then aborts the
+  // new frame, open or not. Until then the framer runs on without the enable,
+  // which control cleared with the abort. A frame that is not open yet takes
+  // its context from control's start decision, so an abort still ends it when
+  // its first sample never gets past the skew FIFOs.
   logic start_seen_r;
   logic start_old_r;
 
   assign abort_defer  = i_abort && start_old_r;
-  assign abort_fire   = abort_defer_r && frame_open_r && !edge_sent_r;
+  assign abort_fire   = abort_defer_r && (!frame_open_r || !edge_sent_r);
   assign abort_in     = (i_abort && !abort_defer) || abort_fire;
   assign defer_active = abort_defer || abort_defer_r;
 
@@ -309,7 +311,7 @@ module lh_ingest
   assign cur_bank = first_useful ? grab_bank : sym_bank_r;
 
   // Abort of a frame with a context
-  assign abort_frame = abort_now && frame_open_r && frame_has_ctx_r;
+  assign abort_frame = abort_now && (frame_open_r ? frame_has_ctx_r : abort_fire && i_ctx_free);
   assign abort_partial = abort_frame && sym_active_r;
   assign abort_queue = abort_now || ((abort_hold || finish_r) && frame_done);
 
@@ -510,10 +512,10 @@ module lh_ingest
     cp_lookup_r <= run_cp_table_r[cp_next_idx_r];
   end
 
-  // The start seen at the port ends in the frame start, or is cancelled by an
-  // abort in the next cycle
+  // The start seen at the port ends in the frame start or in a late abort of
+  // the frame, or is cancelled by an abort in the next cycle
   assign o_port_start  = start_seen_nxt && !start_seen_r;
-  assign o_port_cancel = start_seen_r && !start_seen_nxt && !frame_start;
+  assign o_port_cancel = start_seen_r && !start_seen_nxt && !frame_start && !abort_fire;
 
   always_ff @(posedge i_clk) begin
     if (o_port_start) start_stamp_r <= i_time;
@@ -667,8 +669,8 @@ module lh_ingest
       .i_abort      (abort_queue),
       .i_abort_frame(abort_frame),
       .i_partial    (abort_partial),
-      .i_ctx        (frame_ctx_r),
-      .i_frame      (frame_num_r),
+      .i_ctx        (frame_open_r ? frame_ctx_r : i_ctx_next),
+      .i_frame      (frame_open_r ? frame_num_r : o_skip_frame),
       .i_sym        (sym_r),
       .i_last       (sym_is_last),
       .i_bank       (cur_bank),
@@ -800,6 +802,10 @@ module lh_ingest
   a_end_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) finish_r |-> (end_sent_r && frame_open_r))
   else $error("lh_ingest: abort waits for a frame that is not open");
+
+  a_cancel_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_port_cancel |-> $past(o_port_start))
+  else $error("lh_ingest: frame start cancelled after its next cycle");
 
   a_defer_started :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_defer_r |-> (state_r != ST_IDLE))
