@@ -325,11 +325,12 @@ Registers take full-word writes only: a write whose ``PSTRB`` is not
 ``4'b1111`` gets ``PSLVERR`` and changes nothing. Accesses complete with no
 wait state, except the table data ports, which hold ``PREADY`` low until the
 table has been read or written. ``PREADY`` is low during reset. Unused bits read
-0 and ignore writes.
+0 and ignore writes. A read returns the state of its setup cycle.
 
 Configuration registers are written freely into a shadow copy and take effect
 at the first frame start (cycle ``T``, Abort, errors and reset) after the
-access cycle of the ``CTRL`` write that sets ``COMMIT``. A frame start
+access cycle of the ``CTRL`` write that sets ``COMMIT``, unless an ``ABORT``
+cancels that start. ``COMMIT`` then reads 0 from ``T + 1``. A frame start
 without a pending commit uses the committed copy, which holds the reset values
 until the first commit. Run settings and buffer bases are written only while
 they are not in use. Everything else acts at once.
@@ -777,7 +778,8 @@ sample, and the next frame starts in cycle ``T``, in which channel 0 accepts
 the beat that holds that frame's first sample. ``T`` equals ``E`` when the
 boundary falls inside a beat, and is the next beat of channel 0 otherwise.
 The first frame of a run starts with the beat that holds sample
-``MARKER_OFFSET`` of the run and has no ``E``.
+``MARKER_OFFSET`` of the run and has no ``E``, and an ``ABORT`` up to its ``T``
+ends the run before that frame starts.
 
 =====================  ==================================  =====================================
 ``ABORT`` in cycle     frame that ends in ``E``            frame that starts in ``T``
@@ -837,7 +839,9 @@ Simultaneous requests
    * - ``COMMIT`` whose access cycle is ``T`` of a frame
      - the frame uses the previous committed copy, and the commit applies at the next frame start
    * - configuration written while ``COMMIT`` is pending
-     - the written value is part of the commit
+     - the written value is part of the commit when its access cycle is before
+       the frame start ``T`` that applies the commit, and waits for the next
+       ``COMMIT`` when it is ``T`` or later
    * - W1C of an ``IRQ_STATUS`` bit in the cycle its event fires
      - the bit stays set
    * - counter read in the cycle it increments
