@@ -175,24 +175,17 @@ Open points
   longer in the suite. The busy flag itself is checked by the ingest unit
   tests.
 
-* A commit is judged at the frame start seen at channel 0's port (T), but the
-  frame context is still taken when the framer's first sample leaves the skew
-  FIFOs, two or more cycles later. A context freed in between lets a frame
-  start that a decision at T would skip, and a base address write whose
-  access cycle falls in between is accepted. No test places a context release
-  or a base write in that window.
 * A symbol whose reference can no longer arrive is counted as dropped when
   the transforms reach it, which can be long after its packet was discarded
   (a transform or a staging credit ahead of it may wait). Only the drop
   behind two full buffers and the drops of an abort are counted at once.
-* A frame start seen at the port and then cancelled (an ``ABORT`` whose
-  access cycle is ``T``, or ``ENABLE`` cleared before the framer's frame
-  start) returns a staged commit to pending a cycle or more later, and in
-  that window ``CTRL.COMMIT`` and ``STATUS.COMMIT_PENDING`` read 0. The
-  commit itself applies at the next frame start. Clearing ``ENABLE`` is
-  judged when the framer takes the frame's first sample, not at the port,
-  so a frame whose first beat channel 0 took at ``T`` does not start when
-  ``ENABLE`` is cleared in ``T`` or shortly after.
+* A channel whose stream stops while channel 0 runs on holds the framer on
+  the frame that channel 0 has already ended at the port, because the framer
+  needs the beats of all four channels. An ``ABORT`` in ``T + 1`` or later
+  of the next frame then waits for that frame to end in the framer, so
+  neither ``ABORT`` nor ``ENABLE`` brings the framer to idle until the
+  stream resumes or the block is reset. Before the first frame of a run, or
+  once the frame before has ended in the framer, the ``ABORT`` acts at once.
 * A run setting (CP table, marker offset) written while the framer is idle
   can meet the marker in its setup or access cycle. The write is accepted and
   applies only to the next run, which the specification does not state.
