@@ -181,11 +181,12 @@ Open points
   behind two full buffers and the drops of an abort are counted at once.
 * A channel whose stream stops while channel 0 runs on holds the framer on
   the frame that channel 0 has already ended at the port, because the framer
-  needs the beats of all four channels. An ``ABORT`` in ``T + 1`` or later
-  of the next frame then waits for that frame to end in the framer, so
-  neither ``ABORT`` nor ``ENABLE`` brings the framer to idle until the
-  stream resumes or the block is reset. Before the first frame of a run, or
-  once the frame before has ended in the framer, the ``ABORT`` acts at once.
+  needs the beats of all four channels. An ``ABORT`` after that frame's
+  ``E`` lets it finish first (Abort, errors and reset), so neither ``ABORT``
+  nor clearing ``ENABLE`` brings the framer to idle until the stream resumes
+  or the block is reset. An ``ABORT`` before ``E`` acts at once, and so does
+  one in ``T + 1`` or later when the frame before has ended in the framer or
+  the frame is the first of a run.
 * A run setting (CP table, marker offset) written while the framer is idle
   can meet the marker in its setup or access cycle. The write is accepted and
   applies only to the next run, which the specification does not state.
