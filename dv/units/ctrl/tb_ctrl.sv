@@ -19,10 +19,6 @@ module tb_ctrl #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // A new time stamp every cycle, so a snapshot shows the one of its frame
-  // start. It changes on the rising edge, as the model runs on the falling one.
-  always @(posedge clk) frame_stamp <= {$urandom, $urandom};
-
   // DUT ports
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -53,12 +49,11 @@ module tb_ctrl #(
   logic [ADDR_W-1:0] chan_base;
 
   logic port_start = 1'b0;
-  logic port_cancel = 1'b0;
+  logic port_cancel;
   logic frame_start = 1'b0;
   logic [STAMP_W-1:0] frame_stamp = '0;
   logic frame_end = 1'b0;
   logic [CTX_W-1:0] frame_end_ctx = '0;
-  logic frame_skipped = 1'b0;
   logic framer_running = 1'b0;
   logic sym_framed = 1'b0;
   logic sym_skipped = 1'b0;
@@ -137,7 +132,6 @@ module tb_ctrl #(
       .i_frame_stamp      (frame_stamp),
       .i_frame_end        (frame_end),
       .i_frame_end_ctx    (frame_end_ctx),
-      .i_frame_skipped    (frame_skipped),
       .i_framer_running   (framer_running),
       .i_abort_late       (1'b0),
       .i_sym_framed       (sym_framed),
@@ -177,6 +171,22 @@ module tb_ctrl #(
       .i_cfar_gate_req    (cfar_req),
       .o_cfar_gate_en     (cfar_en)
   );
+
+  // Ingest side of the port start
+  // As the framer does, we cancel a start seen in T exactly when an abort
+  // reaches us in T + 1. The framer holds the time of T on the stamp from
+  // T + 1 on. We scramble the stamp in every other cycle instead, so that a
+  // snapshot taken in any cycle but T + 1 shows.
+  logic start_seen_r = 1'b0;
+  logic [STAMP_W-1:0] time_base = {$urandom, $urandom};
+
+  always @(posedge clk) begin
+    start_seen_r <= rst_n && port_start;
+    time_base <= time_base + 1'b1;
+    frame_stamp <= port_start ? time_base : {$urandom, $urandom};
+  end
+
+  assign port_cancel = start_seen_r && abort;
 
   `include "tb_ctrl_model.svh"
   `include "tb_ctrl_tests.svh"

@@ -129,6 +129,11 @@ function automatic bit [31:0] cfar_cfg_word(bit mode, int k, int guard_r, int tr
   return w;
 endfunction
 
+// The framer's frame start follows the start seen at channel 0's port (cycle
+// T) by two cycles or more, the time the first sample takes through the skew
+// FIFO and the join
+localparam int PORT_LEAD = 2;
+
 // Model state
 bit m_valid = 0;
 bit m_ready;
@@ -136,7 +141,6 @@ lh_ctx_cfg_t m_shadow;
 lh_ctx_cfg_t m_committed;
 lh_ctx_cfg_t m_committed_before;
 bit m_pending;
-bit m_port_open;
 bit m_port_commit;
 bit m_enable;
 bit m_abort;
@@ -157,6 +161,18 @@ bit m_win_bank;
 
 bit m_live[NUM_CTX];
 lh_ctx_cfg_t m_cfg[NUM_CTX];
+
+// Start seen at the port in the last cycle, and its decision
+bit m_port_pending;
+longint unsigned m_start_cycle;
+bit m_start_free;
+int m_start_ctx;
+bit [STAMP_W-1:0] m_start_stamp;
+
+// Decision of the last taken start, which the framer waits for
+bit m_held_free;
+int m_held_ctx;
+bit m_start_open;
 bit [31:0] m_next_seq;
 bit [31:0] m_seq;
 bit m_map_wait[NUM_CTX];
@@ -187,6 +203,7 @@ bit m_err;
 bit m_err_setup;
 bit [31:0] m_exp_rdata;
 longint unsigned m_exp_cycles;
+bit m_abort_ahead;
 bit m_tbl_expect;
 bit m_tbl_win;
 lh_tbl_req_t m_tbl_exp_req;
@@ -200,6 +217,8 @@ logic [15:0] win_ram[2][512];
 int model_checks = 0;
 int released_count = 0;
 int take_count = 0;
+int cancel_count = 0;
+int skip_count = 0;
 
 function automatic void fail(string msg);
   $error("tb_ctrl: cycle %0d: %s", cycle, msg);
@@ -216,8 +235,15 @@ function automatic void model_reset();
   m_shadow = cfg_at_reset();
   m_committed = cfg_at_reset();
   m_pending = 0;
-  m_port_open = 0;
   m_port_commit = 0;
+  m_port_pending = 0;
+  m_start_cycle = 0;
+  m_start_free = 1;
+  m_start_ctx = 0;
+  m_start_stamp = '0;
+  m_held_free = 1;
+  m_held_ctx = 0;
+  m_start_open = 0;
   m_enable = 0;
   m_abort = 0;
   m_leftover = 0;
@@ -254,6 +280,7 @@ function automatic void model_reset();
   end
   m_first_access = 0;
   m_in_transfer = 0;
+  m_abort_ahead = 0;
   m_tbl_expect = 0;
   m_tbl_done = 0;
 endfunction
@@ -271,10 +298,15 @@ function automatic int m_lowest_free();
   return 0;
 endfunction
 
-// The frame start seen at the port applies a pending commit, so the framer's
-// frame start takes the committed copy
+// The frame start seen at the port stages a pending commit, and the next
+// cycle takes the staged copy, so the committed copy is what a start uses
 function automatic lh_ctx_cfg_t m_next_cfg();
   return m_committed;
+endfunction
+
+// COMMIT reads pending again in the cycle that cancels its start
+function automatic bit m_commit_shown();
+  return m_pending || (m_port_pending && port_cancel && m_port_commit);
 endfunction
 
 // A bank is in use by a live frame, by a pending commit or by the running framer
@@ -284,8 +316,8 @@ function automatic bit m_bank_busy(bit window, bit bank);
     if (m_live[c] && !window && m_cfg[c].coef_en && m_cfg[c].coef_bank == bank) busy_bank = 1;
     if (m_live[c] && window && m_cfg[c].win_en && m_cfg[c].win_bank == bank) busy_bank = 1;
   end
-  if (m_pending && !window && m_shadow.coef_en && m_shadow.coef_bank == bank) busy_bank = 1;
-  if (m_pending && window && m_shadow.win_en && m_shadow.win_bank == bank) busy_bank = 1;
+  if (m_commit_shown() && !window && m_shadow.coef_en && m_shadow.coef_bank == bank) busy_bank = 1;
+  if (m_commit_shown() && window && m_shadow.win_en && m_shadow.win_bank == bank) busy_bank = 1;
   if (framer_running && !window && m_committed.coef_en && m_committed.coef_bank == bank)
     busy_bank = 1;
   if (framer_running && window && m_committed.win_en && m_committed.win_bank == bank) busy_bank = 1;
@@ -293,7 +325,8 @@ function automatic bit m_bank_busy(bit window, bit bank);
 endfunction
 
 // Refusals are decided on the state of the setup cycle, except that a base
-// register is refused when a context is live in the access cycle.
+// register is refused when a context is live in the access cycle. A start
+// seen at the port in the setup cycle holds its context from the access cycle.
 function automatic bit m_access_error(bit write, reg_t r, logic [31:0] data, logic [3:0] strobe);
   if (r.kind == K_NONE) return 1;
   if (r.kind == K_COEF_DATA && m_bank_busy(0, m_coef_bank)) return 1;
@@ -316,11 +349,11 @@ function automatic bit [31:0] m_read(reg_t r);
   bit [31:0] v = '0;
   case (r.kind)
     K_ID: v = 32'h4C48_0110;
-    K_CTRL: v = {30'd0, m_pending, m_enable};
+    K_CTRL: v = {30'd0, m_commit_shown(), m_enable};
     K_STATUS: begin
       v[0] = !framer_running && !m_any_live() && !busy && !axi_outstanding;
       v[1] = framer_running;
-      v[2] = m_pending;
+      v[2] = m_commit_shown();
       for (int c = 0; c < NUM_CTX; c++) v[4+c] = m_live[c];
     end
     K_IRQ_STATUS: v[5:0] = m_irq_status;
@@ -449,8 +482,16 @@ function automatic void m_check_outputs();
         && chan_base === m_base[3], "base outputs");
   check(next_flen === m_next_cfg().flen, $sformatf(
         "o_next_flen %0d expected %0d", next_flen, m_next_cfg().flen));
-  check(ctx_free === m_free(), "o_ctx_free");
-  if (m_free()) check(ctx_next === CTX_W'(m_lowest_free()), "o_ctx_next not the lowest free");
+  check(ctx_free === m_held_free, $sformatf("o_ctx_free %b expected %b", ctx_free, m_held_free));
+  if (m_held_free) begin
+    check(ctx_next === CTX_W'(m_held_ctx), $sformatf(
+          "o_ctx_next %0d expected %0d", ctx_next, m_held_ctx));
+  end
+
+  // Our own driver keeps to the ingest's order of port and frame starts
+  check(!port_start || (!m_port_pending && !m_start_open), "port start while one is open");
+  check(!frame_start || (m_start_open && cycle >= m_start_cycle + PORT_LEAD),
+        "frame start without a taken start");
   for (int c = 0; c < NUM_CTX; c++) begin
     check(ctx_flags[c].valid === m_live[c], $sformatf("context %0d valid flag", c));
     if (m_live[c]) begin
@@ -487,6 +528,9 @@ function automatic void m_check_apb();
     if (m_reg.kind == K_CYCLES_HI)
       m_exp_cycles = m_captured[m_reg.index] ? m_cycles_captured[m_reg.index] : 0;
   end
+
+  // An ABORT written in the next cycle, for the driver
+  m_abort_ahead = setup && pwrite && m_reg.kind == K_CTRL && pwdata[CTRL_ABORT] && !m_err_setup;
   if (!m_ready) begin
     check(!pready, "PREADY high before the first cycle out of reset");
     m_first_access = setup;
@@ -497,7 +541,8 @@ function automatic void m_check_apb();
   if (access) begin
     table_reg = m_reg.kind inside {K_COEF_DATA, K_WIN_DATA};
     if (m_first_access) begin
-      m_err = m_err_setup || (pwrite && m_reg.kind inside {K_BASE_LO, K_BASE_HI} && m_any_live());
+      m_err = m_err_setup || (pwrite && m_reg.kind inside {K_BASE_LO, K_BASE_HI}
+                                && (m_any_live() || m_port_pending));
       if (table_reg && !m_err) begin
         m_tbl_expect = 1;
         m_tbl_done = 0;
@@ -555,6 +600,7 @@ endfunction
 
 // State update at the clock edge that ends the current cycle
 function automatic void m_update();
+  bit confirm;
   bit take;
   int take_ctx;
   bit commit = 0;
@@ -602,32 +648,38 @@ function automatic void m_update();
     m_tbl_done   = 1;
   end
 
-  // Frame start uses the configuration as it stood in this cycle
+  // A start seen at the port in the last cycle is taken now unless an abort
+  // cancels it, with the decision made then and the configuration as it
+  // stands now. A skipped start takes a sequence number too.
   next_cfg = m_next_cfg();
-  take = frame_start && m_free();
-  take_ctx = m_lowest_free();
-  if (frame_start) begin
+  confirm = m_port_pending && !port_cancel;
+  take = confirm && m_start_free;
+  take_ctx = m_start_ctx;
+  if (frame_start) m_start_open = 0;
+  if (confirm) begin
     m_seq = m_next_seq;
     m_next_seq++;
-    m_port_open = 0;
+    m_held_free  = m_start_free;
+    m_held_ctx   = m_start_ctx;
+    m_start_open = 1;
   end
 
   // A commit acts at the frame start seen at the port, before a write of
-  // the same cycle lands. A start that the framer drops never happened, so
-  // its commit is pending again.
+  // the same cycle lands. A cancelled start never happened, so its commit is
+  // pending again.
   if (port_start) begin
-    m_port_open = 1;
+    m_start_cycle = cycle;
     m_port_commit = m_pending;
     m_committed_before = m_committed;
     if (m_pending) m_committed = m_shadow;
     m_pending = 0;
   end
   if (port_cancel) begin
+    cancel_count++;
     if (m_port_commit) begin
       m_committed = m_committed_before;
       m_pending   = 1;
     end
-    m_port_open = 0;
   end
 
   // Register write
@@ -660,8 +712,7 @@ function automatic void m_update();
 
   for (int c = 0; c < NUM_CTX; c++) begin
     if (!m_live[c] && !(take && take_ctx == c)) continue;
-    if (m_abort && ((take && take_ctx == c) || (!take && m_framing && m_framing_ctx == c)))
-      m_aborted[c] = 1;
+    if (m_abort && m_framing && m_framing_ctx == c) m_aborted[c] = 1;
     if ((ct_axi_err && ct_axi_err_ctx == c) || (map_axi_err && map_axi_err_ctx == c)
         || (list_axi_err && list_axi_err_ctx == c))
       m_axi_err[c] = 1;
@@ -678,19 +729,19 @@ function automatic void m_update();
     m_live[take_ctx] = 1;
     m_cfg[take_ctx] = next_cfg;
     m_cfg[take_ctx].seq = m_seq;
-    m_cfg[take_ctx].stamp = frame_stamp;
+    m_cfg[take_ctx].stamp = m_start_stamp;
     m_map_wait[take_ctx] = MAP_EXPORT_EN;
     m_list_wait[take_ctx] = CFAR_EN;
-    m_aborted[take_ctx] = m_abort;
+    m_aborted[take_ctx] = 0;
     m_axi_err[take_ctx] = 0;
     m_overflow[take_ctx] = 0;
     m_dropped[take_ctx] = 0;
     m_lat_run[take_ctx] = 0;
   end
 
-  // Frame being framed
-  if (frame_start) begin
-    m_framing = take && !m_abort;
+  // Frame being framed, from its start at the port on
+  if (confirm) begin
+    m_framing = take;
     m_framing_ctx = take_ctx;
   end else if (m_abort || (frame_end && frame_end_ctx == m_framing_ctx)) begin
     m_framing = 0;
@@ -724,7 +775,8 @@ function automatic void m_update();
   m_event[0] += 32'(sym_framed) + 32'(sym_skipped);
   m_event[1] += 32'(sym_done);
   m_event[2] += 32'(sym_dropped) + 32'(sym_skipped);
-  m_event[3] += 32'(frame_skipped);
+  m_event[3] += 32'(confirm && !m_start_free);
+  skip_count += int'(confirm && !m_start_free);
   m_event[4] += 32'(ref_error);
   m_event[5] += 32'(axi_error_burst);
 
@@ -740,6 +792,14 @@ function automatic void m_update();
   end else begin
     m_cycles[0]++;
     for (int k = 1; k < 4; k++) if (gate_en[k-1]) m_cycles[k]++;
+  end
+
+  // Decision on the contexts left at the end of the start cycle
+  m_port_pending = port_start;
+  if (port_start) begin
+    m_start_free  = m_free();
+    m_start_ctx   = m_lowest_free();
+    m_start_stamp = time_base;
   end
 
   m_ready = 1;

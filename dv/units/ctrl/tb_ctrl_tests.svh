@@ -1,6 +1,9 @@
 // Stimulus and directed checks of tb_ctrl
 
 localparam logic [3:0] STRB_ALL = 4'b1111;
+localparam logic [31:0] CTRL_COMMIT_BIT = 32'(1) << CTRL_COMMIT;
+localparam logic [31:0] CTRL_ABORT_BIT = 32'(1) << CTRL_ABORT;
+localparam logic [31:0] CTRL_CLEAR_BIT = 32'(1) << CTRL_CYCLES_CLEAR;
 
 // Every input is driven one time unit after the rising edge
 task automatic tick(int n = 1);
@@ -82,34 +85,46 @@ task automatic do_reset(int cycles = 4);
   rst_n = 1'b1;
 endtask
 
-// Framer side. The framer's frame start follows the start seen at channel 0's
-// port (cycle T) by two cycles or more, the time the first sample takes
-// through the skew FIFO and the join.
-localparam int PORT_LEAD = 2;
-
+// Framer side
 task automatic see_start();
   port_start = 1'b1;
   tick();
   port_start = 1'b0;
 endtask
 
-task automatic drop_start();
-  port_cancel = 1'b1;
+// The framer's frame start for the start seen at the port, once that start is
+// taken and its first sample has waited lag cycles in the skew FIFOs. Returns
+// the context, or -1 for a skipped frame and -2 for a cancelled start.
+task automatic framer_start(output int ctx, input int lag = PORT_LEAD);
+  while (m_port_pending) tick();
+  if (!m_start_open) begin
+    ctx = -2;
+    return;
+  end
+  while (cycle < m_start_cycle + longint'(lag)) tick();
+  ctx = m_held_free ? m_held_ctx : -1;
+  frame_start = 1'b1;
   tick();
-  port_cancel = 1'b0;
+  frame_start = 1'b0;
 endtask
 
-task automatic start_frame(output int ctx);
-  if (!m_port_open) begin
-    see_start();
-    tick(PORT_LEAD - 1);
-  end
-  ctx = m_free() ? m_lowest_free() : -1;
-  frame_start = 1'b1;
-  frame_skipped = !m_free();
-  tick();
-  frame_start   = 1'b0;
-  frame_skipped = 1'b0;
+task automatic start_frame(output int ctx, input int lag = PORT_LEAD);
+  if (!m_port_pending && !m_start_open) see_start();
+  framer_start(ctx, lag);
+  if (ctx == -2) fail("frame start cancelled");
+endtask
+
+// A start seen at the port in T and cancelled in T + 1 by an ABORT whose
+// access cycle is T. Returns in T + 1.
+task automatic cancel_start();
+  fork
+    apb_write(REG_CTRL, CTRL_ABORT_BIT);
+    begin
+      tick();
+      see_start();
+    end
+  join
+  if (port_cancel !== 1'b1) fail("start at the port not cancelled by the ABORT");
 endtask
 
 task automatic end_frame(int ctx);
@@ -186,10 +201,6 @@ function automatic logic [31:0] random_cfar_cfg();
   logic [31:0] w = cfar_cfg_word($urandom_range(1), k, guard_r, train_r, guard_d, train_d);
   return w | ($urandom & ~CFAR_CFG_FIELDS);
 endfunction
-
-localparam logic [31:0] CTRL_COMMIT_BIT = 32'(1) << CTRL_COMMIT;
-localparam logic [31:0] CTRL_ABORT_BIT = 32'(1) << CTRL_ABORT;
-localparam logic [31:0] CTRL_CLEAR_BIT = 32'(1) << CTRL_CYCLES_CLEAR;
 
 // Reset values of every register
 task automatic test_reset_values();
@@ -480,19 +491,18 @@ task automatic test_refusals();
 endtask
 
 // Refusals are decided in the setup phase. A base write is refused when a
-// frame takes a context in its setup cycle, because that context is live in
-// the access cycle. A run setting follows the framer state of the setup cycle.
+// frame starts at the port in its setup cycle, because that frame holds its
+// context from the access cycle. A run setting follows the framer state of
+// the setup cycle.
 task automatic test_setup_decision();
   logic [31:0] rdata;
   bit err;
   int ctx;
-  see_start();
-  tick();
   fork
     apb_access(1, REG_CT_BASE_LO, 32'h1234_5000, STRB_ALL, rdata, err);
     start_frame(ctx);
   join
-  if (!err) fail("base write accepted with a context taken in its setup cycle");
+  if (!err) fail("base write accepted with a frame start at the port in its setup cycle");
   release_all();
   expect_read(REG_CT_BASE_LO, 32'h0, "CT_BASE_LO after a refused write");
 
@@ -706,6 +716,7 @@ task automatic test_commit_port();
   apb_write(REG_RANGE_START, 32'd7);
   apb_write(REG_CTRL, CTRL_COMMIT_BIT);
   see_start();
+  expect_read(REG_CTRL, 32'h0, "COMMIT after the port start");
   apb_write(REG_RANGE_START, 32'd9);
   start_frame(ctx);
   if (ctx_cfg[ctx].range_start !== 10'd7) fail("write after T leaked into the frame");
@@ -714,27 +725,24 @@ task automatic test_commit_port();
   expect_read(REG_RANGE_START, 32'd9, "shadow RANGE_START");
   release_all();
 
-  // A start that the framer drops leaves the commit pending, with the writes
+  // A start that an ABORT cancels leaves the commit pending, with the writes
   // made since
   commit_range(20);
   apb_write(REG_RANGE_START, 32'd7);
   apb_write(REG_CTRL, CTRL_COMMIT_BIT);
-  see_start();
-  expect_read(REG_CTRL, 32'h0, "COMMIT after the port start");
-  drop_start();
-  expect_read(REG_CTRL, 32'h2, "COMMIT after a dropped start");
+  cancel_start();
+  expect_read(REG_CTRL, 32'h2, "COMMIT after a cancelled start");
   apb_write(REG_RANGE_START, 32'd11);
   start_frame(ctx);
-  if (ctx_cfg[ctx].range_start !== 10'd11) fail("dropped start lost the commit");
+  if (ctx_cfg[ctx].range_start !== 10'd11) fail("cancelled start lost the commit");
   expect_read(REG_CTRL, 32'h0, "COMMIT after the frame start");
   release_all();
 
-  // Without a commit pending a dropped start changes nothing
-  see_start();
-  drop_start();
-  expect_read(REG_CTRL, 32'h0, "CTRL after a dropped start");
+  // Without a commit pending a cancelled start changes nothing
+  cancel_start();
+  expect_read(REG_CTRL, 32'h0, "CTRL after a cancelled start");
   start_frame(ctx);
-  if (ctx_cfg[ctx].range_start !== 10'd11) fail("RANGE_START after a dropped start");
+  if (ctx_cfg[ctx].range_start !== 10'd11) fail("RANGE_START after a cancelled start");
   release_all();
 endtask
 
@@ -756,7 +764,8 @@ task automatic test_commit_banks();
   start_frame(ctx);
   if (!ctx_cfg[ctx].coef_bank || ctx_cfg[ctx].win_bank) fail("banks of the staged commit");
 
-  // Dropped start: the staged banks are free again and the shadow's are pending
+  // Cancelled start: the staged banks are free again and the shadow's are
+  // pending
   release_all();
   apb_write(REG_FRAME_CFG, frame_cfg_word(1, 0, 0, 0, 0, 0));
   apb_write(REG_CTRL, CTRL_COMMIT_BIT);
@@ -764,9 +773,8 @@ task automatic test_commit_banks();
   release_all();
   apb_write(REG_FRAME_CFG, frame_cfg_word(1, 0, 1, 1, 1, 0));
   apb_write(REG_CTRL, CTRL_COMMIT_BIT);
-  see_start();
   table_access(0, 1, 1, 0);
-  drop_start();
+  cancel_start();
   apb_write(REG_FRAME_CFG, frame_cfg_word(1, 0, 1, 0, 1, 1));
   for (int w = 0; w < 2; w++) begin
     table_access(0, 1, w, 1);
@@ -777,6 +785,225 @@ task automatic test_commit_banks();
   framer_running = 1'b0;
   start_frame(ctx);
   release_all();
+endtask
+
+// COMMIT pending at a start in T that an ABORT cancels in T + 1. COMMIT and
+// COMMIT_PENDING read 1 from the cancel cycle on, and the next start that is
+// not cancelled applies the commit and reads 0 from T + 1. A read set up in
+// the cancelled start's T cannot be made, because the ABORT has its access
+// cycle there.
+task automatic test_cancel_commit();
+  logic [APB_ADDR_W-1:0] addr[2] = '{REG_CTRL, REG_STATUS};
+  int ctx;
+  logic [31:0] data;
+  logic [31:0] seq;
+  logic [31:0] expected;
+  foreach (addr[a]) begin
+    for (int offset = 0; offset < 3; offset++) begin
+      commit_range(20);
+      apb_write(REG_RANGE_START, 32'd7);
+      apb_write(REG_CTRL, CTRL_COMMIT_BIT);
+      apb_read(REG_FRAME_SEQ, seq);
+
+      // Cancelled, read set up in T + 1 to T + 3
+      fork
+        begin
+          apb_write(REG_CTRL, CTRL_ABORT_BIT);
+          tick(offset);
+          apb_read(addr[a], data);
+        end
+        begin
+          tick();
+          see_start();
+          if (port_cancel !== 1'b1) fail("start at the port not cancelled by the ABORT");
+        end
+      join
+      expected = (addr[a] == REG_CTRL) ? 32'h2 : 32'h5;
+      if (data !== expected) begin
+        fail($sformatf("%s set up in T + %0d of a cancelled start reads %h expected %h",
+                       (addr[a] == REG_CTRL) ? "CTRL" : "STATUS", offset + 1, data, expected));
+      end
+      expect_read(REG_FRAME_SEQ, seq, "FRAME_SEQ after a cancelled start");
+      expect_read(REG_STATUS, 32'h5, "STATUS after a cancelled start");
+
+      // Next start, read set up in T to T + 2
+      fork
+        see_start();
+        begin
+          tick(offset);
+          apb_read(addr[a], data);
+        end
+      join
+      if (addr[a] == REG_CTRL) expected = (offset == 0) ? 32'h2 : 32'h0;
+      else expected = (offset == 0) ? 32'h5 : (offset == 1) ? 32'h1 : 32'h10;
+      if (data !== expected) begin
+        fail($sformatf("%s set up in T + %0d of the next start reads %h expected %h",
+                       (addr[a] == REG_CTRL) ? "CTRL" : "STATUS", offset, data, expected));
+      end
+      framer_start(ctx);
+      if (ctx != 0) fail("the start after a cancelled one took no context");
+      else if (ctx_cfg[ctx].range_start !== 10'd7)
+        fail("the commit of a cancelled start not applied");
+      expect_read(REG_CTRL, 32'h0, "CTRL after the commit was applied");
+      release_all();
+    end
+  end
+endtask
+
+// All three contexts live, whatever was live before
+task automatic fill_contexts();
+  int ctx;
+  while (!(m_live[0] && m_live[1] && m_live[2])) start_frame(ctx);
+endtask
+
+// The last header of a context a number of cycles after a start at the port
+// in T, with a read set up in T + offset
+task automatic release_at_start(int release_ctx, int delay, logic [APB_ADDR_W-1:0] addr, int offset,
+                                output logic [31:0] data);
+  if (MAP_EXPORT_EN && CFAR_EN) header_done(0, release_ctx);
+  fork
+    begin
+      tick(delay);
+      header_done(CFAR_EN, release_ctx);
+    end
+    see_start();
+    begin
+      tick(offset);
+      apb_read(addr, data);
+    end
+  join
+endtask
+
+// The start in T is judged on the contexts released by the end of T. A
+// context released in T is taken; one released in T + 1 is not, the frame is
+// skipped and counted in FRAMES_SKIPPED in T + 1, and it takes a sequence
+// number all the same.
+task automatic test_ctx_decision();
+  logic [APB_ADDR_W-1:0] addr[2] = '{REG_FRAMES_SKIPPED, REG_FRAME_SEQ};
+  int ctx;
+  logic [31:0] data;
+  logic [31:0] seq;
+  logic [31:0] skipped;
+  logic [31:0] expected;
+  foreach (addr[a]) begin
+    for (int offset = 1; offset <= 2; offset++) begin
+      string what = $sformatf("%s set up in T + %0d", (a == 0) ? "FRAMES_SKIPPED" : "FRAME_SEQ",
+                              offset);
+      fill_contexts();
+      apb_read(REG_FRAME_SEQ, seq);
+      apb_read(REG_FRAMES_SKIPPED, skipped);
+
+      // Released in T
+      release_at_start(1, 0, addr[a], offset, data);
+      expected = (a == 0) ? skipped : (offset == 1) ? seq : seq + 1;
+      if (data !== expected)
+        fail($sformatf("%s, release in T: %0d expected %0d", what, data, expected));
+      framer_start(ctx);
+      if (ctx != 1 || !ctx_free || ctx_next !== 2'd1) begin
+        fail("context released in the start cycle not taken");
+      end else if (ctx_cfg[1].seq !== seq + 1) begin
+        fail($sformatf("sequence number %0d expected %0d", ctx_cfg[1].seq, seq + 1));
+      end
+      expect_read(REG_STATUS, 32'h70, "STATUS after the release in T");
+
+      // Released in T + 1
+      release_at_start(1, 1, addr[a], offset, data);
+      if (a == 0) expected = (offset == 1) ? skipped : skipped + 1;
+      else expected = (offset == 1) ? seq + 1 : seq + 2;
+      if (data !== expected) begin
+        fail($sformatf("%s, release in T + 1: %0d expected %0d", what, data, expected));
+      end
+      framer_start(ctx);
+      if (ctx != -1 || ctx_free) fail("context released after the start cycle taken");
+      expect_read(REG_STATUS, 32'h50, "STATUS after the release in T + 1");
+      expect_read(REG_FRAMES_SKIPPED, skipped + 1, "FRAMES_SKIPPED after the skipped frame");
+      expect_read(REG_FRAME_SEQ, seq + 2, "FRAME_SEQ after the skipped frame");
+
+      // The released context goes to the next start
+      start_frame(ctx);
+      if (ctx != 1 || !ctx_free || ctx_next !== 2'd1) fail("released context not taken later");
+      else if (ctx_cfg[1].seq !== seq + 3) fail("sequence number after a skipped frame");
+      release_all();
+    end
+  end
+endtask
+
+// Base writes against a start at the port in T. Set up in T - 1 a write is
+// accepted and applies to that frame, set up in T or T + 1 it is refused, and
+// set up in T + 1 after an ABORT cancelled the start it is accepted.
+task automatic test_base_start();
+  int ctx;
+  logic [31:0] rdata;
+  bit err;
+
+  fork
+    apb_access(1, REG_MAP_BASE_LO, 32'h1111_1000, STRB_ALL, rdata, err);
+    begin
+      tick();
+      see_start();
+    end
+  join
+  framer_start(ctx);
+  if (err) fail("base write set up in T - 1 refused");
+  if (map_base !== 40'h00_1111_1000) fail("base write set up in T - 1 not applied");
+  release_all();
+
+  for (int offset = 0; offset <= 1; offset++) begin
+    fork
+      begin
+        tick(offset);
+        apb_access(1, REG_MAP_BASE_LO, 32'h2222_2000, STRB_ALL, rdata, err);
+      end
+      see_start();
+    join
+    framer_start(ctx);
+    if (!err) fail($sformatf("base write set up in T + %0d accepted", offset));
+    release_all();
+    expect_read(REG_MAP_BASE_LO, 32'h1111_1000, "MAP_BASE_LO after a refused write");
+  end
+
+  cancel_start();
+  apb_access(1, REG_MAP_BASE_LO, 32'h3333_3000, STRB_ALL, rdata, err);
+  if (err) fail("base write set up in T + 1 of a cancelled start refused");
+  expect_read(REG_MAP_BASE_LO, 32'h3333_3000, "MAP_BASE_LO after a cancelled start");
+  expect_read(REG_STATUS, 32'h1, "STATUS after a cancelled start");
+endtask
+
+// STATUS.CTX_LIVE and FRAME_SEQ show a frame from T + 2, however long its
+// first sample waits in the skew FIFOs
+task automatic test_start_visible();
+  logic [APB_ADDR_W-1:0] addr[2] = '{REG_STATUS, REG_FRAME_SEQ};
+  int lags[2] = '{PORT_LEAD, 9};
+  int ctx;
+  logic [31:0] data;
+  logic [31:0] seq;
+  logic [31:0] expected;
+  start_frame(ctx);
+  release_all();
+  framer_running = 1'b1;
+  foreach (addr[a]) begin
+    foreach (lags[l]) begin
+      for (int offset = 0; offset <= 3; offset++) begin
+        apb_read(REG_FRAME_SEQ, seq);
+        fork
+          see_start();
+          begin
+            tick(offset);
+            apb_read(addr[a], data);
+          end
+        join
+        if (a == 0) expected = (offset < 2) ? 32'h2 : 32'h12;
+        else expected = (offset < 2) ? seq : seq + 1;
+        if (data !== expected) begin
+          fail($sformatf("%s set up in T + %0d, frame start in T + %0d: %h expected %h",
+                         (a == 0) ? "STATUS" : "FRAME_SEQ", offset, lags[l], data, expected));
+        end
+        framer_start(ctx, lags[l]);
+        release_all();
+      end
+    end
+  end
+  framer_running = 1'b0;
 endtask
 
 // Snapshots of random configurations in every context
@@ -818,20 +1045,21 @@ task automatic test_snapshots();
   end
 endtask
 
-// Allocation, a frame start with no free context, release in any order
+// Allocation, a frame start with no free context, release in any order. The
+// framer sees the decision of its start on o_ctx_free and o_ctx_next.
 task automatic test_contexts();
   int ctx;
   logic [31:0] seq;
   apb_read(REG_FRAME_SEQ, seq);
   apb_write(REG_IRQ_ENABLE, 32'h1 << IRQ_FRAME_DONE);
   for (int f = 0; f < NUM_CTX; f++) begin
-    if (!ctx_free || ctx_next !== CTX_W'(f)) fail("context offered out of order");
     start_frame(ctx);
+    if (!ctx_free || ctx_next !== CTX_W'(f) || ctx != f) fail("context taken out of order");
   end
-  if (ctx_free) fail("o_ctx_free high with every context live");
   expect_read(REG_STATUS, 32'h70, "STATUS with three live contexts");
   start_frame(ctx);
   if (ctx != -1) fail("frame taken with no free context");
+  if (ctx_free) fail("o_ctx_free high for a start with every context live");
   expect_read(REG_FRAME_SEQ, seq + 4, "FRAME_SEQ counts skipped frames");
   if (ctx_cfg[0].seq !== seq + 1 || ctx_cfg[2].seq !== seq + 3) fail("context sequence numbers");
 
@@ -851,7 +1079,7 @@ task automatic test_contexts();
     list_hdr_done = 1'b0;
   end
   tick();
-  if (!ctx_free || ctx_next !== 2'd1) fail("context 1 not offered after its release");
+  if (ctx_free) fail("o_ctx_free changed without a start");
   expect_read(REG_IRQ_STATUS, 32'h1 << IRQ_FRAME_DONE | (MAP_EXPORT_EN ? 32'h2 : 32'h0),
               "FRAME_DONE");
   if (!irq) fail("o_irq low with FRAME_DONE enabled");
@@ -859,7 +1087,7 @@ task automatic test_contexts();
   tick(2);
   if (irq) fail("o_irq high after clearing");
   start_frame(ctx);
-  if (ctx != 1) fail("new frame did not take context 1");
+  if (ctx != 1 || !ctx_free || ctx_next !== 2'd1) fail("new frame did not take context 1");
 
   // Contexts 2 and 0 released in one cycle
   if (MAP_EXPORT_EN && CFAR_EN) begin
@@ -885,7 +1113,9 @@ task automatic test_contexts();
   end
   tick();
   if (m_live[0] || m_live[2] || !m_live[1]) fail("release of contexts 0 and 2");
-  if (ctx_next !== 2'd0) fail("lowest free context not offered");
+  expect_read(REG_STATUS, 32'h20, "STATUS after the release of contexts 0 and 2");
+  start_frame(ctx);
+  if (ctx != 0 || !ctx_free || ctx_next !== 2'd0) fail("lowest free context not taken");
   release_all();
   expect_read(REG_STATUS, 32'h1, "STATUS idle after release");
 endtask
@@ -913,7 +1143,8 @@ task automatic test_abort();
   tick();
   if (ctx_flags[ctx].aborted) fail("abort after the frame end flagged the frame");
 
-  // Abort in the cycle of a frame start
+  // Abort in the cycle of the framer's frame start, with the ABORT written in
+  // T + 2
   release_all();
   see_start();
   fork
@@ -925,6 +1156,16 @@ task automatic test_abort();
   join
   tick();
   if (!ctx_flags[ctx].aborted) fail("frame starting with the abort pulse not flagged");
+  release_all();
+
+  // ABORT written in T + 1 lets the frame start and flags it
+  fork
+    apb_write(REG_CTRL, CTRL_ABORT_BIT);
+    start_frame(ctx);
+  join
+  tick();
+  if (ctx < 0) fail("frame with an ABORT in T + 1 did not start");
+  else if (!ctx_flags[ctx].aborted) fail("frame with an ABORT in T + 1 not flagged");
   release_all();
 
   // A new frame in an aborted context starts clean
@@ -1058,9 +1299,12 @@ task automatic test_irq();
   apb_write(REG_IRQ_STATUS, 32'h3F);
 endtask
 
-// Event counters with simultaneous increments
+// Event counters with simultaneous increments. With every context live each
+// start at the port is skipped and counts in the cycle after it.
 task automatic test_counters();
   int expected[6];
+  int ctx;
+  int lag = PORT_LEAD;
   logic [APB_ADDR_W-1:0] addr[6] = '{
       REG_SYM_FRAMED,
       REG_SYM_DONE,
@@ -1069,26 +1313,31 @@ task automatic test_counters();
       REG_REF_ERRORS,
       REG_AXI_ERRORS
   };
+  for (int f = 0; f < NUM_CTX; f++) start_frame(ctx);
   for (int k = 0; k < 6; k++) expected[k] = int'(m_event[k]);
   for (int n = 0; n < 3000; n++) begin
     sym_framed = $urandom_range(1) == 1;
     sym_skipped = $urandom_range(2) == 0;
     sym_done = $urandom_range(1) == 1;
-    frame_skipped = $urandom_range(3) == 0;
     ref_error = $urandom_range(3) == 0;
     axi_error_burst = $urandom_range(3) == 0;
-    if (n == 0) {sym_framed, sym_skipped, sym_done, frame_skipped, ref_error, axi_error_burst} = '1;
+    if (n == 1) {sym_framed, sym_skipped, sym_done, ref_error, axi_error_burst} = '1;
+    port_start  = !m_port_pending && !m_start_open && ($urandom_range(2) == 0 || n == 0);
+    frame_start = m_start_open && cycle >= m_start_cycle + longint'(lag);
+    if (port_start) lag = $urandom_range(PORT_LEAD + 3, PORT_LEAD);
     expected[0] += int'(sym_framed) + int'(sym_skipped);
     expected[1] += int'(sym_done);
     expected[2] += int'(sym_skipped);
-    expected[3] += int'(frame_skipped);
+    expected[3] += int'(port_start);
     expected[4] += int'(ref_error);
     expected[5] += int'(axi_error_burst);
     tick();
   end
-  {sym_framed, sym_skipped, sym_done, frame_skipped, ref_error, axi_error_burst} = '0;
+  {sym_framed, sym_skipped, sym_done, ref_error, axi_error_burst, port_start, frame_start} = '0;
+  if (m_port_pending || m_start_open) framer_start(ctx, lag);
   tick();
   for (int k = 0; k < 6; k++) expect_read(addr[k], 32'(expected[k]), "event counter");
+  release_all();
 endtask
 
 // 64-bit cycle counters: capture of the high half, carry and clear
@@ -1490,23 +1739,44 @@ endtask
 
 bit events_on = 0;
 
+function automatic bit in_frame(int c);
+  return (m_framing && m_framing_ctx == c) || (m_start_open && m_held_free && m_held_ctx == c);
+endfunction
+
+// Skew of the first sample of a frame behind its start at the port, mostly
+// short and now and then as long as a full skew FIFO makes it
+function automatic int random_lag();
+  return ($urandom_range(7) == 0) ? $urandom_range(40, PORT_LEAD) :
+      $urandom_range(PORT_LEAD + 4, PORT_LEAD);
+endfunction
+
 // Legal framer and datapath events, chosen from the model state of each cycle.
-// A frame start comes two or more cycles after its start at the port, and now
-// and then the framer drops a start instead.
+// As the ingest does, the framer sees a start at the port only while it runs
+// with the enable and no abort, stays in its run until the frame start, and
+// pulses that two or more cycles later. A start often comes in the access
+// cycle of an ABORT, which cancels it.
 task automatic random_events();
-  int port_age = 0;
+  int lag = PORT_LEAD;
+  bit enable_seen = 1'b0;
   while (events_on) begin
     int live_list[$];
+    bit can_start;
     for (int c = 0; c < NUM_CTX; c++) if (m_live[c]) live_list.push_back(c);
-    port_age = m_port_open ? port_age + 1 : 0;
-    port_start = !m_port_open && $urandom_range(50) == 0;
-    frame_start = m_port_open && port_age >= PORT_LEAD && $urandom_range(3) == 0;
-    port_cancel = m_port_open && !frame_start && $urandom_range(40) == 0;
-    frame_skipped = frame_start && !m_free();
-    frame_end = m_framing && $urandom_range(40) == 0;
+    can_start   = rst_n && framer_running && enable && !abort && !m_port_pending && !m_start_open;
+    port_start  = can_start && ($urandom_range(20) == 0 || m_abort_ahead);
+    frame_start = m_start_open && cycle >= m_start_cycle + longint'(lag);
+    if (port_start) lag = random_lag();
+    frame_end = m_framing && !m_start_open && $urandom_range(40) == 0;
     frame_end_ctx = CTX_W'(m_framing_ctx);
-    // The framer leaves idle only while enabled
-    if ($urandom_range(200) == 0 && (framer_running || enable)) framer_running = !framer_running;
+    // The framer leaves idle only while enabled, and without the enable it
+    // runs on only for a frame in flight. It stops a cycle after it sees the
+    // enable low.
+    if (!framer_running) begin
+      if (enable && $urandom_range(40) == 0) framer_running = 1'b1;
+    end else if (!port_start && !m_port_pending && !m_start_open) begin
+      if ((!enable_seen && !m_framing) || $urandom_range(200) == 0) framer_running = 1'b0;
+    end
+    enable_seen = enable;
     sym_framed = $urandom_range(3) == 0;
     sym_skipped = $urandom_range(20) == 0;
     sym_done = $urandom_range(3) == 0;
@@ -1540,19 +1810,18 @@ task automatic random_events();
       c = live_list[$urandom_range(live_list.size()-1)];
       list_overflow = $urandom_range(60) == 0;
       list_overflow_ctx = CTX_W'(c);
-      // Headers are written only after the frame has ended
+      // Headers are written only after the frame has started and ended
       c = live_list[$urandom_range(live_list.size()-1)];
-      map_hdr_done = m_map_wait[c] && !(m_framing && m_framing_ctx == c) && $urandom_range(50) == 0;
+      map_hdr_done = m_map_wait[c] && !in_frame(c) && $urandom_range(50) == 0;
       map_hdr_done_ctx = CTX_W'(c);
       c = live_list[$urandom_range(live_list.size()-1)];
-      list_hdr_done = m_list_wait[c] && !(m_framing && m_framing_ctx == c) &&
-          $urandom_range(50) == 0;
+      list_hdr_done = m_list_wait[c] && !in_frame(c) && $urandom_range(50) == 0;
       list_hdr_done_ctx = CTX_W'(c);
     end
     tick();
   end
-  {port_start, port_cancel} = '0;
-  {frame_start, frame_skipped, frame_end, sym_framed, sym_skipped, sym_done, ref_error} = '0;
+  port_start = 1'b0;
+  {frame_start, frame_end, sym_framed, sym_skipped, sym_done, ref_error} = '0;
   {axi_error_burst, busy, axi_outstanding, xform_req, doppler_req, cfar_req} = '0;
   {sym_dropped, ct_axi_err, map_axi_err, list_axi_err, list_overflow, map_hdr_done} = '0;
   list_hdr_done = 1'b0;
@@ -1578,6 +1847,8 @@ task automatic test_random();
     join
     tick(3);
   end
+  $display("tb_ctrl: random run took %0d contexts, skipped %0d frames, cancelled %0d starts",
+           take_count, skip_count, cancel_count);
   if (take_count < 20 || released_count < 10) begin
     fail($sformatf("random run took %0d and released %0d contexts", take_count, released_count));
   end
@@ -1764,6 +2035,10 @@ task automatic run_test(string name);
       test_commit_banks();
     end
     "random": test_random();
+    "cancel_commit": test_cancel_commit();
+    "ctx_decision": test_ctx_decision();
+    "base_start": test_base_start();
+    "start_visible": test_start_visible();
     default:  fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -44,3 +44,14 @@ ctrl_commit_port_ARGS := +test=commit_port
 TESTS += ctrl_regs_list_only
 ctrl_regs_list_only_TOP := tb_ctrl_list_only
 ctrl_regs_list_only_ARGS := +test=regs
+
+# The frame start at the port against COMMIT, the contexts, base writes and reads
+TESTS += ctrl_cancel_commit ctrl_ctx_decision ctrl_base_start ctrl_start_visible
+ctrl_cancel_commit_TOP := tb_ctrl
+ctrl_cancel_commit_ARGS := +test=cancel_commit
+ctrl_ctx_decision_TOP := tb_ctrl
+ctrl_ctx_decision_ARGS := +test=ctx_decision
+ctrl_base_start_TOP := tb_ctrl
+ctrl_base_start_ARGS := +test=base_start
+ctrl_start_visible_TOP := tb_ctrl
+ctrl_start_visible_ARGS := +test=start_visible
