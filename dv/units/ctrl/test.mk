@@ -28,6 +28,13 @@ ctrl_reenable_ARGS := +test=reenable
 ctrl_random_TOP := tb_ctrl
 ctrl_random_ARGS := +test=random
 ctrl_random_SEED := 7
+
+# The random test on a seed that releases the last context of a run in the
+# access cycle of an ENABLE waiting for its flush
+TESTS += ctrl_random_seed22
+ctrl_random_seed22_TOP := tb_ctrl
+ctrl_random_seed22_ARGS := +test=random
+ctrl_random_seed22_SEED := 22
 ctrl_frames_map_only_TOP := tb_ctrl_map_only
 ctrl_frames_map_only_ARGS := +test=frames
 ctrl_frames_list_only_TOP := tb_ctrl_list_only
