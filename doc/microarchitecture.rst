@@ -34,23 +34,34 @@ Unit              Job
 Frame contexts
 --------------
 
-``lh_ctrl`` offers a free context on ``o_ctx_free`` and ``o_ctx_next``. The
-framer pulses ``o_frame_start`` in the cycle a frame begins. If
-``o_ctx_free`` is high in that cycle the frame owns context ``o_ctx_next``
-from then on, and control stores the snapshot of the configuration that
-applies to that frame start in ``o_ctx_cfg[ctx]``. Otherwise the frame is
-skipped, the framer pulses ``o_frame_skipped`` with the run frame number on
-``o_skip_frame`` and counts its symbols with ``o_sym_skipped`` as they pass.
-``o_next_flen`` is the frame length that the next frame start uses, taken
-from the configuration staged for it (see Registers and commit below).
+A frame start is decided at channel 0's port. The framer pulses
+``o_port_start`` in the cycle ``T`` in which channel 0 accepts the beat that
+holds the frame's first sample, if ``ENABLE`` is set and no abort or finished
+run stops it, and registers ``i_time`` of that cycle as the frame's time stamp
+(``o_frame_stamp``). The only thing that can still stop the start is an
+``ABORT`` written in ``T``, which reaches the framer in ``T + 1``. It then
+pulses ``o_port_cancel`` in ``T + 1`` and nothing of the frame is kept.
 
-The framer also gives the frame's time stamp on ``o_frame_stamp`` in the
-cycle of ``o_frame_start``. Channel 0's skew FIFO carries the value of
-``i_time`` of the port cycle in which each beat was accepted, so the stamp is
-that of the beat holding the frame's first sample, however long the beat
-waited for the other channels. Control keeps it in the context snapshot
-(``o_ctx_cfg[ctx].stamp``) beside the sequence number, and every header writer
-takes it from there. A skipped frame has no snapshot and writes nothing.
+Control takes the start in ``T + 1`` unless it is cancelled there. The
+contexts judge it on their state at the end of ``T``, so a context whose last
+header was acknowledged in ``T`` is free for it. The frame gets the lowest free
+context, the next sequence number, the snapshot of the configuration that
+applies to it (``o_ctx_cfg[ctx]``) and its time stamp, and ``FRAMES_SKIPPED``
+counts it if no context was free. For the base register rule the context
+counts as live from ``T + 1`` (``o_live_next`` in ``T`` names it). Control then
+holds the decision on ``o_ctx_free`` and ``o_ctx_next`` until the next start.
+
+The framer works behind the skew FIFOs and the join, so the frame's first
+sample reaches it two or more cycles after ``T``. It starts a frame there
+exactly when a start was seen at the port, pulses ``o_frame_start`` and picks
+up the context decision from ``o_ctx_free`` and ``o_ctx_next``. A skipped frame
+gets the run frame number on ``o_skip_frame`` (``o_frame_skipped``, for the
+reference store), its symbols are counted with ``o_sym_skipped`` as they pass,
+and it has no snapshot and writes nothing. ``ENABLE`` cleared after ``T``
+therefore lets the frame run to its end, and the framer stays in its run while
+a start waits for its sample. ``o_next_flen`` is the frame length that the
+next frame uses, taken from the configuration staged for it (see Registers
+and commit below).
 
 The framer pulses ``o_frame_end`` in the cycle channel 0 accepts the beat that
 holds the frame's last sample, which may be before the other channels deliver
@@ -58,16 +69,18 @@ it. An abort after that cycle lets the frame finish on the samples already in
 the block and only stops the next frame from starting, so control flags a
 frame ``ABORTED`` only when the abort comes before its end.
 
-The framer also notes the cycle in which channel 0 accepts the beat that holds
-the first sample of the next frame, and tells control with ``o_port_start``.
-An abort that reaches it two or more cycles after that beat (a ``CTRL`` write
-one cycle or more after it, since control registers the write) is held back:
-the framer runs on without the enable until that sample arrives and the frame
-has started, and then aborts the frame and pulses ``o_abort_late``. Control passes that pulse to the
-contexts as an abort, so the started frame is flagged ``ABORTED`` whatever
-the skew FIFOs held at the time of the write. The scheduler has already seen
-the written abort and drops symbols from then on until the acknowledgement,
-which follows the late abort entry.
+An abort that reaches the framer two or more cycles after ``T`` (a ``CTRL``
+write one cycle or more after it, since control registers the write) is held
+back until the frame before has ended in the framer. Control flags the new
+frame ``ABORTED`` at once, because the frame has its context from ``T + 1``.
+If the frame is open by then the framer aborts it as any open frame. If its
+first sample has not reached the framer yet, the framer aborts it without
+opening it, with the context that control holds for it, so a channel that
+stops after ``T`` cannot keep the abort waiting. Either way it pulses
+``o_abort_late``, which control passes to the contexts as an abort that finds
+the frame already flagged. The scheduler has already seen the written abort
+and drops symbols from then on until the acknowledgement, which follows the
+late abort entry.
 
 A context is released when the last header of its frame has its B response
 (``i_map_hdr_done`` and, with ``CFAR_EN``, ``i_list_hdr_done``). With
@@ -101,23 +114,18 @@ that.
 
 Configuration writes go to the shadow copy. A commit is judged at the frame
 start that the framer sees at channel 0's port, the cycle ``T`` of the
-specification in which an abort is judged too. The framer pulses
-``o_port_start`` in ``T``. If ``COMMIT`` is pending then, control copies the
-shadow into a staged copy and clears ``COMMIT``. A ``COMMIT`` written in ``T``
-lands at the end of that cycle and stays pending for the next frame. The
-framer's ``o_frame_start`` follows two or more cycles later, once the first
-sample has passed the skew FIFOs and the join. The context takes the staged
-copy as its snapshot, and the staged copy becomes the committed copy. Shadow
-writes and a ``COMMIT`` between ``T`` and the framer's frame start are left
-for the next commit.
-
-The framer can still drop a start after ``T``. An ``ABORT`` written in ``T``
-reaches it in ``T + 1``, and ``ENABLE`` can be cleared before the first sample
-arrives. It then pulses ``o_port_cancel`` instead of ``o_frame_start``, and a
-staged commit becomes pending again, together with any shadow writes made
-since. The table bank rule uses the same copies: the framer's term names the
-banks of the staged copy while one is staged and those of the committed copy
-otherwise.
+specification in which an abort is judged too. If ``COMMIT`` is pending at
+``o_port_start``, control copies the shadow into a staged copy and clears
+``COMMIT``. A ``COMMIT`` written in ``T`` lands at the end of that cycle and
+stays pending for the next frame. In ``T + 1`` the start is either taken, and
+the context takes the staged copy as its snapshot while the staged copy
+becomes the committed copy, or cancelled, and the staged commit is pending
+again together with any shadow writes made in ``T``. Reads in ``T + 1`` already
+see a cancelled commit as pending, so ``COMMIT`` never reads 0 for a commit
+that a cancelled start took. Shadow writes and a ``COMMIT`` from ``T`` on are
+left for the next commit. The table bank rule uses the same copies: the
+framer's term names the banks of the staged copy while one is staged and
+those of the committed copy otherwise.
 
 For example, with ``RANGE_START`` 20 committed and 7 written to the shadow, a
 ``CTRL`` write of ``COMMIT`` whose access cycle is ``T - 1`` gives the frame
