@@ -307,3 +307,29 @@ TESTS += top_apb_reset_err
 top_apb_reset_err_TOP := tb_isac
 top_apb_reset_err_ARGS := +test=top_apb_reset_err
 top_apb_reset_err_TIMEOUT := 600
+
+# CTRL = 0 in T - 1 to T + 2 of frame 1 of a run, streams at full rate without
+# skew, one run each: the frame starts from T on and the framer idles after it
+TESTS += top_enable_clear_start
+top_enable_clear_start_TOP := tb_isac
+top_enable_clear_start_ARGS := +test=top_enable_clear_start +watchdog=8000000
+top_enable_clear_start_SEED := 39
+top_enable_clear_start_TIMEOUT := 1800
+
+# CTRL = 0 in T - 1 and T of the first frame of a run, then in T and T + 1 with
+# channel 0 six beats ahead of the others
+TESTS += top_enable_clear_first
+top_enable_clear_first_TOP := tb_isac
+top_enable_clear_first_ARGS := +test=top_enable_clear_first
+top_enable_clear_first_SEED := 41
+top_enable_clear_first_TIMEOUT := 1200
+
+# CTRL = 0 in T and T + 1 of frame 1 of a run with channel 0 six beats ahead
+# of the others and the frame boundary between two beats
+TESTS += top_enable_clear_skew
+top_enable_clear_skew_TOP := tb_isac
+top_enable_clear_skew_ARGS := +test=top_enable_clear_skew
+top_enable_clear_skew_SEED := 43
+top_enable_clear_skew_TIMEOUT := 1200
+$(foreach t,top_enable_clear_start top_enable_clear_first top_enable_clear_skew,$(eval $(t)_POST := \
+  $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/$(t)_cfar.list))
