@@ -312,9 +312,9 @@ top_apb_reset_err_TIMEOUT := 600
 # skew, one run each: the frame starts from T on and the framer idles after it
 TESTS += top_enable_clear_start
 top_enable_clear_start_TOP := tb_isac
-top_enable_clear_start_ARGS := +test=top_enable_clear_start +watchdog=8000000
+top_enable_clear_start_ARGS := +test=top_enable_clear_start
 top_enable_clear_start_SEED := 39
-top_enable_clear_start_TIMEOUT := 1800
+top_enable_clear_start_TIMEOUT := 1200
 
 # CTRL = 0 in T - 1 and T of the first frame of a run, then in T and T + 1 with
 # channel 0 six beats ahead of the others
