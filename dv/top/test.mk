@@ -307,3 +307,30 @@ TESTS += top_apb_reset_err
 top_apb_reset_err_TOP := tb_isac
 top_apb_reset_err_ARGS := +test=top_apb_reset_err
 top_apb_reset_err_TIMEOUT := 600
+
+# COMMIT pending during frame 0 and ABORT in T of frame 1: CTRL and STATUS
+# read back to back from T + 1 keep the commit pending and show no new frame,
+# and the next run applies it
+TESTS += top_commit_cancel
+top_commit_cancel_TOP := tb_isac
+top_commit_cancel_ARGS := +test=top_commit_cancel
+top_commit_cancel_SEED := 39
+top_commit_cancel_TIMEOUT := 1200
+top_commit_cancel_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_commit_cancel_cfar.list
+
+# STATUS and FRAME_SEQ read back to back around the first frame start of
+# short runs: the old state up to T + 1, the new frame from T + 2, and never
+# a start cancelled by ABORT in T
+TESTS += top_ctx_start
+top_ctx_start_TOP := tb_isac
+top_ctx_start_ARGS := +test=top_ctx_start
+top_ctx_start_SEED := 41
+top_ctx_start_TIMEOUT := 600
+
+# Base address writes around the first frame start of short runs: taken in
+# T, refused in T + 1 and later, taken right after an ABORT in T
+TESTS += top_base_start
+top_base_start_TOP := tb_isac
+top_base_start_ARGS := +test=top_base_start
+top_base_start_SEED := 43
+top_base_start_TIMEOUT := 600
