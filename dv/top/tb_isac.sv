@@ -2820,6 +2820,7 @@ module tb_isac #(
   `include "tests_ctrl.svh"
   `include "tests_probe.svh"
   `include "tests_start.svh"
+  `include "tests_commit.svh"
 
   // Watchdog and test selection
   initial begin
@@ -2882,6 +2883,9 @@ module tb_isac #(
       "top_enable_clear_start": test_enable_clear_start();
       "top_enable_clear_first": test_enable_clear_first();
       "top_enable_clear_skew": test_enable_clear_skew();
+      "top_commit_cancel": test_commit_cancel();
+      "top_ctx_start": test_ctx_start();
+      "top_base_start": test_base_start();
       default: begin
         bit found;
         run_cfar_test(test_label, found);
