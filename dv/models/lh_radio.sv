@@ -24,6 +24,11 @@ module lh_radio
   int pre_beats = 16;
   int tail_beats = 16;
 
+  // A channel offers none of its beats from index hold_from[c] of the run on
+  // while that is 0 or more. They stay queued, so the streams keep their beat
+  // alignment once the hold is lifted.
+  longint hold_from[NUM_CH] = '{default: -1};
+
   // Status
   longint cycle = 0;
   longint marker_cycle = -1;
@@ -142,9 +147,9 @@ module lh_radio
           o_tvalid[c] <= 1'b0;
         end else if (o_tvalid[c] && !fire[c]) begin
           o_tvalid[c] <= 1'b1;
-        end else if (queue[c].size() > 0 && queue[c][0].release_cycle <= cycle && $urandom_range(
-                99
-            ) >= gap_percent) begin
+        end else if (queue[c].size() > 0 && queue[c][0].release_cycle <= cycle &&
+                     !(hold_from[c] >= 0 && longint'(queue[c][0].index) >= hold_from[c]) &&
+                     $urandom_range(99) >= gap_percent) begin
           o_tvalid[c] <= 1'b1;
           o_tdata[c]  <= queue[c][0].data;
           if (c == 0 && queue[c][0].index == pre_beats) marker_shown = 1'b1;

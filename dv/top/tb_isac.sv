@@ -2819,6 +2819,7 @@ module tb_isac #(
   `include "tests_errors.svh"
   `include "tests_ctrl.svh"
   `include "tests_probe.svh"
+  `include "tests_stop.svh"
 
   // Watchdog and test selection
   initial begin
@@ -2878,6 +2879,7 @@ module tb_isac #(
       "top_commit_skew": test_commit_skew();
       "top_abort_skew": test_abort_skew();
       "top_apb_reset_err": test_apb_reset_err();
+      "top_abort_stall": test_abort_stall();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

@@ -307,3 +307,11 @@ TESTS += top_apb_reset_err
 top_apb_reset_err_TOP := tb_isac
 top_apb_reset_err_ARGS := +test=top_apb_reset_err
 top_apb_reset_err_TIMEOUT := 600
+
+# ABORT in T + 1 and T + 5 of a first frame with channels 1 to 3 stalled, then a clean run
+TESTS += top_abort_stall
+top_abort_stall_TOP := tb_isac
+top_abort_stall_ARGS := +test=top_abort_stall
+top_abort_stall_SEED := 39
+top_abort_stall_TIMEOUT := 1200
+top_abort_stall_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_abort_stall_cfar.list
