@@ -149,7 +149,9 @@ module lh_radio
           o_tvalid[c] <= 1'b1;
         end else if (queue[c].size() > 0 && queue[c][0].release_cycle <= cycle &&
                      !(hold_from[c] >= 0 && longint'(queue[c][0].index) >= hold_from[c]) &&
-                     $urandom_range(99) >= gap_percent) begin
+                     $urandom_range(
+                99
+            ) >= gap_percent) begin
           o_tvalid[c] <= 1'b1;
           o_tdata[c]  <= queue[c][0].data;
           if (c == 0 && queue[c][0].index == pre_beats) marker_shown = 1'b1;

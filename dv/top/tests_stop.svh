@@ -39,7 +39,9 @@ task automatic stall_abort_case(int unsigned seed, longint delta);  /*verilator 
   what = $sformatf(
       "first frame of a run, channels 1 to 3 stalled from %0d beats before T, ABORT in %s",
       STOP_HOLD_LEAD,
-      offset_text(delta)
+      offset_text(
+          delta
+      )
   );
   aborted = expect_aborted(scene, STOP_M, 0);
   watch.push_back(aborted);
@@ -53,7 +55,7 @@ task automatic stall_abort_case(int unsigned seed, longint delta);  /*verilator 
   for (int c = 1; c < NUM_CH; c++)
     u_radio.hold_from[c] = longint'(u_radio.pre_beats) - longint'(STOP_HOLD_LEAD);
   reg_write(REG_CTRL, CTRL_RUN_COMMIT);
-  first_index = longint'(ch0_cycle.size());
+  first_index  = longint'(ch0_cycle.size());
   beats_before = marker_beats_seen;
   fork
     u_radio.run(scene, 0, 0);
@@ -110,8 +112,7 @@ task automatic stall_abort_case(int unsigned seed, longint delta);  /*verilator 
          cycle
          ));
   if (status[STATUS_COMMIT_PENDING])
-    fail($sformatf(
-         "%s: the frame started, so the commit applies, seen STATUS %h", what, status));
+    fail($sformatf("%s: the frame started, so the commit applies, seen STATUS %h", what, status));
 
   // Headers of the aborted frame and the release of its context
   since = cycle;
