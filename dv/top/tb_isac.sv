@@ -2821,6 +2821,7 @@ module tb_isac #(
   `include "tests_probe.svh"
   `include "tests_start.svh"
   `include "tests_commit.svh"
+  `include "tests_stop.svh"
 
   // Watchdog and test selection
   initial begin
@@ -2886,6 +2887,7 @@ module tb_isac #(
       "top_commit_cancel": test_commit_cancel();
       "top_ctx_start": test_ctx_start();
       "top_base_start": test_base_start();
+      "top_abort_stall": test_abort_stall();
       default: begin
         bit found;
         run_cfar_test(test_label, found);

@@ -360,3 +360,11 @@ top_base_start_TOP := tb_isac
 top_base_start_ARGS := +test=top_base_start
 top_base_start_SEED := 43
 top_base_start_TIMEOUT := 600
+
+# ABORT in T + 1 and T + 5 of a first frame with channels 1 to 3 stalled, then a clean run
+TESTS += top_abort_stall
+top_abort_stall_TOP := tb_isac
+top_abort_stall_ARGS := +test=top_abort_stall
+top_abort_stall_SEED := 39
+top_abort_stall_TIMEOUT := 1200
+top_abort_stall_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_abort_stall_cfar.list
