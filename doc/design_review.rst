@@ -8,6 +8,8 @@ the requirements added DR15 to DR19. The detector, the abort handshake and
 the handling of skipped frames were reviewed the same way once built (DR20 to
 DR23), and a later reading of the reference stream rules added DR24. A
 reading of how a run restarts while symbols of the last one wait added DR25.
+Moving the frame start decision to channel 0's port was reviewed the same way
+and added DR26.
 The last column names the test or run that shows the fix, as listed by
 ``make test``.
 
@@ -234,6 +236,18 @@ The last column names the test or run that shows the fix, as listed by
        symbols as an ``ABORT`` while idle does, and gives the units the
        enable in the next cycle.
      - ``ctrl_reenable``, ``top_reenable_pending``
+   * - DR26
+     - The first frame of a run starts at the port in ``T`` and takes its
+       context in ``T + 1``, and channels 1 to 3 stop before its first sample
+       reaches the framer. An ``ABORT`` in ``T + 1`` waited for the frame to
+       open in the framer, so the framer, the context and the ``ABORT`` were
+       held until reset, and ``STATUS.IDLE`` never came.
+     - medium
+     - A late ``ABORT`` waits only for the frame before to end in the
+       framer, and aborts a frame that is not open yet at once, with the
+       context that control took for it. A stop in mid-run before the frame
+       before has ended is still held (known issues).
+     - ``top_abort_stall``
 
 The angle-of-arrival estimator was reviewed the same way before its design
 work (AR1 to AR8).
