@@ -479,8 +479,9 @@ Formats
 | ``r``, ``v``, ``r-``          | ``sat(., 40)``, 24 fraction bits            |
 +-------------------------------+---------------------------------------------+
 | ``p_rr``, ``p_vv`` and their  | ``satu(., 43)``, 32 fraction bits           |
-| predictions, ``s_rr``,        |                                             |
-| ``s_vv``                      |                                             |
+| predictions                   |                                             |
++-------------------------------+---------------------------------------------+
+| ``s_rr``, ``s_vv``            | unsigned 44 bits, 32 fraction bits, exact   |
 +-------------------------------+---------------------------------------------+
 | ``p_rv`` and its prediction   | ``sat(., 44)``, 32 fraction bits            |
 +-------------------------------+---------------------------------------------+
