@@ -322,10 +322,13 @@ in the final header. The final header has ``VALID`` set. Software reads the
 header, and if ``VALID`` is set with the expected sequence number and time
 stamp, the entries belong to it. ``OVERFLOW`` is set when the list count is
 above ``CAP`` in a job that passed its header check, and never with
-``HEADERS_ONLY``, because such a job drops no entry. ``ABORT`` does not set
-``HEADERS_ONLY``. Words taken from a list header that could not be read, or
-that was never read because the job was aborted first, are zero. A list
-header counts as read from the second cycle after its last beat.
+``HEADERS_ONLY``, because such a job drops no entry. An ``ABORT`` whose
+access cycle is at most one cycle after the last beat of the header reads in
+step 1 (the list header and the four channel map headers) sets
+``HEADERS_ONLY``, and a later one does not unless the header check failed.
+Words taken from the list header are zero when its read got an error
+response or was not issued because of an ``ABORT``. A list header read that
+was issued completes and is used.
 
 A failed write of a result entry or of the opening header is not retried,
 later writes go on, and the final header has ``AXI_ERROR``. A failed final
