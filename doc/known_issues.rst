@@ -9,10 +9,11 @@ Not yet run or not met
 
 * ``make pnr`` lays out the block unit by unit, within 40,000 cells after
   synthesis. ``lh_axi_mst``, ``lh_mapx`` (with the channel map) and
-  ``lh_ctrl`` (on the release RTL) pass every check (doc/layout.rst). The five larger units (``lh_ctdma``
-  56,580 cells, ``lh_refdiv`` 88,454, ``lh_cfar`` 113,298, ``lh_doppler``
-  149,838, ``lh_xform`` 194,608, ``make synth SYNTH_KEEP_UNITS=1``) are laid
-  out one module further down, with ``LH_UNIT=<module>:<parameters>``. Of these the
+  ``lh_ctrl`` (on the release RTL) pass every check (doc/layout.rst). The
+  five larger units (``lh_ctdma`` 56,744 cells, ``lh_refdiv`` 87,945,
+  ``lh_cfar`` 113,148, ``lh_doppler`` 148,709, ``lh_xform`` 193,944, ``make
+  synth SYNTH_KEEP_UNITS=1``) are laid out one module further down, with
+  ``LH_UNIT=<module>:<parameters>``. Of these the
   divider lane ``lh_refdiv_lane`` (19,098 cells) passes. The delay-feedback
   stage ``lh_fft_sdf_stage`` of delay 128 (6,527 cells) routes clean and
   meets setup (+1,709.8 ps) but missed hold by 1.57 ps at BC on 17 endpoints

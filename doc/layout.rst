@@ -3,7 +3,7 @@ Layout
 
 We lay out Lhotse-ISAC on ASAP7 with the stock OpenROAD flow scripts, from
 the same ``syn/config.mk`` and ``syn/constraint.sdc`` that ``make synth``
-uses. The default build has 666,578 cells after synthesis (``make synth
+uses. The default build has 660,809 cells after synthesis (``make synth
 SYNTH_KEEP_UNITS=1``). The flow routes
 about 30,000 cells an hour on our machines and needs 18 GB for 60,000, so the
 block is not laid out whole. Instead every instance of ``lh_isac`` (a unit)

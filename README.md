@@ -235,7 +235,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and one top-level test on the netlist in Verilator (`GATE_TOP=lh_aoa` or `lh_trk` for the other blocks), by hand |
 
 The three shipped builds are the default (detector and map export), `CFAR_EN = 0`
-and `MAP_EXPORT_EN = 0`. The default build has 666,578 cells after
+and `MAP_EXPORT_EN = 0`. The default build has 660,809 cells after
 synthesis, so `make pnr` lays it out unit by unit, by default the units
 within 40,000 cells (`lh_axi_mst`, `lh_mapx`, `lh_ctrl`, `lh_ingest`). The
 larger units have no size parameters of their own and are laid out one
@@ -300,14 +300,14 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests, all three blocks | every test passes | 299 of 299 in the last `.ci/run` | `make test` |
-| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,251 of 4,251 (100.0%), branches 2,492 of 2,496 (99.8%); the estimator lines 2,029 of 2,036 (99.7%), branches 1,517 of 1,524 (99.5%); the tracker lines 2,735 of 2,754 (99.3%), branches 1,913 of 1,927 (99.3%); the shared files 89 of 89 and 40 of 40, in the last `.ci/run` | `make coverage` (in CI as `make coverage-report` after `make test`) |
+| Unit and top-level tests, all three blocks | every test passes | 310 of 311 in the last `.ci/run`, the other a listed known failure (`ctrl_random_seed22`) | `make test` |
+| Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,262 of 4,262 (100.0%), branches 2,495 of 2,499 (99.8%); the estimator lines 2,029 of 2,036 (99.7%), branches 1,517 of 1,524 (99.5%); the tracker lines 2,735 of 2,754 (99.3%), branches 1,913 of 1,927 (99.3%); the shared files 89 of 89 and 40 of 40, in the last `.ci/run` | `make coverage` (in CI as `make coverage-report` after `make test`) |
 | Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the tracker's test plan | every point hit | 63 of 63 | `make coverage` |
 | Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 30 of 30: 22 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,504.0 ps, 666,578 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,510.4 ps, 660,809 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
 | Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 21 of 22 finished runs pass, among them `lh_ctrl`, `lh_trk_wr`, `lh_trk_predict`, `lh_aoa_ctrl` and `lh_aoa_wr` on the release RTL, `lh_trk_fetch`, `lh_mapx` and `lh_fft_sdf_stage` of delay 128 on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, two runs of `lh_trk_predict` and one of `lh_fft_sdf_stage` in the power-grid checks, and one of `lh_fft_sdf_stage` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass on the netlist of the release RTL, 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
@@ -317,13 +317,13 @@ Sign-off figures:
 | One tracker test on its netlist | `trk_errors` passes | pass on the netlist of the release RTL | `make gate-test GATE_TOP=lh_trk` |
 
 The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
-cache took 21.7 minutes on 8 cores, beside the C++ build of a gate-level
-test, and 162.3 CPU-minutes over its steps: `make test` 109.6 (builds 36.4,
-simulations 50.9, the rest mostly the Python checks after them, 16.0
-minutes wall), `make formal` 20.8 (30 runs beside the suite), `make mutants`
-31.3 (93 rows), and lint, elaboration and the coverage report under a minute
-together. That is within the 180 CPU-minutes that let it finish on 2 cores
-inside the two-hour limit. The mutation copies build from the compiler cache
+cache took 17.2 minutes on 8 cores, beside a full synthesis, and 129.1
+CPU-minutes over its steps: `make test` 88.4 (builds 28.3, simulations 43.7,
+the rest mostly the Python checks after them, 12.5 minutes wall), `make
+formal` 15.1 (30 runs beside the suite), `make mutants` 25.1 (93 rows), and
+lint, elaboration and the coverage report under a minute together. That is
+within the 180 CPU-minutes that let it finish on 2 cores inside the two-hour
+limit. The mutation copies build from the compiler cache
 of the suite, which needs ccache's sloppiness options for the precompiled
 header and a fixed number of output files (`--output-groups 8`).
 The top-level testbench compiles each task as a function of its
