@@ -140,7 +140,8 @@ Unit            Cells       Layout
 ``lh_mapx``     5,908       laid out, again with macro buffers (10,562) and
                             on the grid of ``syn/pdn.tcl``
 ``lh_ctrl``     18,495      laid out at 19,476 with the deferred enable, again
-                            on the release RTL (21,712)
+                            on the release RTL (21,712) and with the frame
+                            start at the port (22,210)
 ``lh_ingest``   24,115      within the limit, two layouts stopped unfinished
 ``lh_ctdma``    56,428      over the limit
 ``lh_refdiv``   89,052      over the limit
@@ -219,6 +220,14 @@ check: +1,294.15 ps setup at WC, +38.31 ps hold at BC, no DRC violation,
 unfinished. A second run on the RTL with the channel map and time stamp was
 stopped in detailed route, in the first iteration at 80% with 3,052
 violations left, after 95 minutes of detailed route at up to 12.6 GB.
+
+With the frame start decided at channel 0's port, control takes the context
+in the cycle after the start and holds the decision for the framer, so it was
+laid out a third time on that RTL (``make pnr LH_UNIT=lh_ctrl``): 22,210
+cells after synthesis and 23,526 after layout, +1,374.77 ps setup at WC (from
+``i_apb_paddr`` to the read data register), +39.12 ps hold at BC, no DRC
+violation, 42.2% utilization, 17.7 minutes at 9.21 GB. It passes every
+check.
 
 The map export was laid out again after its reorder buffers moved to
 register-file macros (Microarchitecture, Channel map). It passes every
