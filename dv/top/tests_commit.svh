@@ -80,18 +80,8 @@ task automatic apb_transfers_at(timed_transfer transfers[$]);  /*verilator no_in
       u_apb.drive_idle();
       while (cycle < transfer.access_cycle - 2) @(posedge clk);
     end
-    u_apb.drive_setup(transfer.write, transfer.addr, transfer.wdata);
-    @(posedge clk);
-    u_apb.drive_access();
-    do begin
-      @(negedge clk);
-      if (apb_pready) begin
-        transfer.done_cycle = cycle;
-        transfer.slverr = apb_pslverr;
-        transfer.rdata = apb_prdata;
-      end
-      @(posedge clk);
-    end while (transfer.done_cycle < 0 && cycle < transfer.access_cycle + APB_READY_WAIT);
+    apb_drive_transfer(transfer.write, transfer.addr, transfer.wdata, transfer.access_cycle,
+                       transfer.rdata, transfer.done_cycle, transfer.slverr);
     if (transfer.done_cycle != transfer.access_cycle)
       fail($sformatf(
            "%s %s with its access phase in cycle %0d ended %s, so the case is not covered",

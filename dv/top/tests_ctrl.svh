@@ -22,6 +22,29 @@ task automatic wait_ch0_sample(longint sample);  /*verilator no_inline_task*/
   while (longint'(ch0_cycle.size()) <= ch0_sample_beat(sample)) @(posedge clk);
 endtask
 
+// Setup phase now and access phase next, held until PREADY or until the
+// wait runs out. The caller owns the port.
+task automatic apb_drive_transfer(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
+                                  longint access_cycle, output logic [31:0] rdata,
+                                  output longint done_cycle,
+                                  output logic slverr);  /*verilator no_inline_task*/
+  done_cycle = -1;
+  slverr = 1'b0;
+  rdata = '0;
+  u_apb.drive_setup(write, addr, wdata);
+  @(posedge clk);
+  u_apb.drive_access();
+  do begin
+    @(negedge clk);
+    if (apb_pready) begin
+      done_cycle = cycle;
+      slverr = apb_pslverr;
+      rdata = apb_prdata;
+    end
+    @(posedge clk);
+  end while (done_cycle < 0 && cycle < access_cycle + APB_READY_WAIT);
+endtask
+
 // One APB transfer driven on the port with its access phase in a given
 // cycle. The host is locked out meanwhile, so a transfer of another process
 // cannot shift it.
@@ -35,24 +58,13 @@ task automatic apb_transfer_at(bit write, logic [APB_ADDR_W-1:0] addr, logic [31
   while (cycle < access_cycle - APB_LOCK_LEAD) @(posedge clk);
   u_apb.lock.get(1);
   if (cycle >= access_cycle - 2) begin
-    fail($sformatf("%s %h for cycle %0d asked for too late", write ? "write" : "read", addr,
-                   access_cycle));
+    fail($sformatf(
+         "%s %h for cycle %0d asked for too late", write ? "write" : "read", addr, access_cycle));
     u_apb.lock.put(1);
     return;
   end
   while (cycle < access_cycle - 2) @(posedge clk);
-  u_apb.drive_setup(write, addr, wdata);
-  @(posedge clk);
-  u_apb.drive_access();
-  do begin
-    @(negedge clk);
-    if (apb_pready) begin
-      done_cycle = cycle;
-      slverr = apb_pslverr;
-      rdata = apb_prdata;
-    end
-    @(posedge clk);
-  end while (done_cycle < 0 && cycle < access_cycle + APB_READY_WAIT);
+  apb_drive_transfer(write, addr, wdata, access_cycle, rdata, done_cycle, slverr);
   u_apb.drive_idle();
   @(posedge clk);
   u_apb.lock.put(1);
@@ -171,8 +183,8 @@ task automatic apb_across_reset(bit setup_in_reset, int reset_cycles, bit write,
            ready_cycle
            ));
     if (slverr != expect_slverr)
-      fail($sformatf("%s: expected PSLVERR %0b on completion, seen %0b", stimulus, expect_slverr,
-                     slverr));
+      fail($sformatf(
+           "%s: expected PSLVERR %0b on completion, seen %0b", stimulus, expect_slverr, slverr));
     if (!write && rdata != expect_rdata)
       fail($sformatf("%s: expected PRDATA %h, seen %h", stimulus, expect_rdata, rdata));
   end
