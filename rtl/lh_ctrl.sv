@@ -203,7 +203,10 @@ module lh_ctrl
   // units a cycle after it. The enable may rise before the framer has
   // acknowledged the abort, as it may after a written ABORT, because the
   // transforms drop every symbol announced ahead of the acknowledgement.
-  // CTRL.ENABLE reads as written throughout.
+  // The enable is held low in the flush cycle itself, because the last live
+  // context can be released in the cycle the flush is judged, which clears
+  // leftover_r together with the flush. CTRL.ENABLE reads as written
+  // throughout.
   logic block_idle;
   logic leftover_r;
   logic flush_due;
@@ -225,7 +228,7 @@ module lh_ctrl
     end
   end
 
-  assign o_enable = ctrl_enable && (run_enable_r || !leftover_r);
+  assign o_enable = ctrl_enable && !flush_r && (run_enable_r || !leftover_r);
   assign o_abort  = ctrl_abort || flush_r;
 
   // An abort that the framer holds back until the frame it stops has started
