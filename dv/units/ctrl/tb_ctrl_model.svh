@@ -457,9 +457,11 @@ endfunction
 
 // Enable of the units. A run left over from before (the framer ran since the
 // last abort and the block has not been idle since) holds a rising ENABLE back
-// until control's own abort has dropped its symbols.
+// until control's own abort has dropped its symbols. The enable stays low in
+// the cycle of any abort, also when the block went idle in the cycle that
+// decided our own abort, and rises in the cycle after it.
 function automatic bit m_units_enabled();
-  return m_enable && (m_run || !m_leftover);
+  return m_enable && (m_run || !m_leftover) && !m_abort;
 endfunction
 
 function automatic bit m_block_idle();
