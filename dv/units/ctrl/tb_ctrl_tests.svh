@@ -1997,6 +1997,77 @@ task automatic test_reenable();
   axi_outstanding = 1'b0;
 endtask
 
+// ENABLE and COMMIT written around the release of the last context of a run
+// that has ended. The writes of one sweep differ only in the access cycle.
+bit flush_watch = 0;
+int flush_ctx;
+longint flush_abort_at;
+longint flush_enable_at;
+longint flush_live_until;
+
+always @(negedge clk) begin
+  if (flush_watch && rst_n) begin
+    if (abort && flush_abort_at < 0) flush_abort_at = longint'(cycle);
+    if (enable && flush_enable_at < 0) flush_enable_at = longint'(cycle);
+    if (ctx_flags[flush_ctx].valid) flush_live_until = longint'(cycle);
+  end
+end
+
+function automatic string from_release(longint offset);
+  if (offset < 0) return $sformatf("R - %0d", -offset);
+  return $sformatf("R + %0d", offset);
+endfunction
+
+task automatic flush_release_at(int offset);
+  int ctx;
+  longint release_cycle;
+  string what;
+
+  what = $sformatf("ENABLE | COMMIT with its access cycle %0d from the release", offset);
+  do_reset();
+  apb_write(REG_CTRL, 32'h1);
+  framer_running = 1'b1;
+  start_frame(ctx);
+  apb_write(REG_CTRL, 32'h0);
+  tick(3);
+  end_frame(ctx);
+  framer_running = 1'b0;
+  tick(4);
+
+  // The last header acknowledgement lands in R
+  release_cycle = longint'(cycle) + 4;
+  flush_ctx = ctx;
+  flush_abort_at = -1;
+  flush_enable_at = -1;
+  flush_live_until = -1;
+  flush_watch = 1;
+  fork
+    begin
+      while (longint'(cycle) < release_cycle - longint'(MAP_EXPORT_EN && CFAR_EN)) tick();
+      finish_headers(ctx);
+    end
+    begin
+      while (longint'(cycle) < release_cycle + offset - 1) tick();
+      apb_write(REG_CTRL, 32'h1 | CTRL_COMMIT_BIT);
+    end
+  join
+  tick(6);
+  flush_watch = 0;
+  $display("tb_ctrl: access cycle %s, abort %s, enable %s", from_release(offset),
+           flush_abort_at < 0 ? "none" : from_release(flush_abort_at - release_cycle),
+           flush_enable_at < 0 ? "none" : from_release(flush_enable_at - release_cycle));
+
+  if (flush_live_until != release_cycle) fail($sformatf("%s: context not released in R", what));
+  if (flush_enable_at < 0) fail($sformatf("%s: enable never rose", what));
+  else if (flush_abort_at >= 0 && flush_enable_at != flush_abort_at + 1)
+    fail($sformatf("%s: enable not in the cycle after the abort", what));
+  expect_read(REG_CTRL, 32'h1 | CTRL_COMMIT_BIT, what);
+endtask
+
+task automatic test_flush_release();
+  for (int offset = -2; offset <= 2; offset++) flush_release_at(offset);
+endtask
+
 task automatic run_test(string name);
   pprot = 3'($urandom);
   do_reset();
@@ -2028,6 +2099,7 @@ task automatic run_test(string name);
       test_idle();
     end
     "reenable": test_reenable();
+    "flush_release": test_flush_release();
     "reset":  test_reset();
     "apb_reset": test_apb_reset();
     "commit_port": begin

@@ -62,3 +62,9 @@ ctrl_base_start_TOP := tb_ctrl
 ctrl_base_start_ARGS := +test=base_start
 ctrl_start_visible_TOP := tb_ctrl
 ctrl_start_visible_ARGS := +test=start_visible
+
+# ENABLE and COMMIT written from two cycles before to two cycles after the
+# release of the last context of a run waiting for its flush
+TESTS += ctrl_flush_release
+ctrl_flush_release_TOP := tb_ctrl
+ctrl_flush_release_ARGS := +test=flush_release
