@@ -188,13 +188,6 @@ Open points
   or the block is reset. An ``ABORT`` before ``E`` acts at once, and so does
   one in ``T + 1`` or later when the frame before has ended in the framer or
   the frame is the first of a run.
-* ``ctrl_random_seed22`` fails. When ``ENABLE`` is written while control
-  still waits to flush the symbols of the previous run, and the last live
-  context of that run is released in the write's access cycle, the flush
-  abort and the enable reach the units together two cycles later, for one
-  cycle. The specification gives the flush abort first and the enable a
-  cycle after it, and control's own assertion ``a_abort_clears_enable``
-  fires. The top-level tests never met this timing.
 * A run setting (CP table, marker offset) written while the framer is idle
   can meet the marker in its setup or access cycle. The write is accepted and
   applies only to the next run, which the specification does not state.
