@@ -9,7 +9,7 @@ Not yet run or not met
 
 * ``make pnr`` lays out the block unit by unit, within 40,000 cells after
   synthesis. ``lh_axi_mst``, ``lh_mapx`` (with the channel map) and
-  ``lh_ctrl`` (on the release RTL) pass every check (doc/layout.rst). The
+  ``lh_ctrl`` (on the current RTL) pass every check (doc/layout.rst). The
   five larger units (``lh_ctdma`` 56,744 cells, ``lh_refdiv`` 87,945,
   ``lh_cfar`` 113,148, ``lh_doppler`` 148,709, ``lh_xform`` 193,944, ``make
   synth SYNTH_KEEP_UNITS=1``) are laid out one module further down, with

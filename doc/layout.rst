@@ -140,8 +140,9 @@ Unit            Cells       Layout
 ``lh_mapx``     5,908       laid out, again with macro buffers (10,562) and
                             on the grid of ``syn/pdn.tcl``
 ``lh_ctrl``     18,495      laid out at 19,476 with the deferred enable, again
-                            on the release RTL (21,712) and with the frame
-                            start at the port (22,210)
+                            on the release RTL (21,712), with the frame
+                            start at the port (22,210) and with the enable
+                            held in the flush cycle (21,866)
 ``lh_ingest``   24,115      within the limit, two layouts stopped unfinished
 ``lh_ctdma``    56,428      over the limit
 ``lh_refdiv``   89,052      over the limit
@@ -228,6 +229,13 @@ cells after synthesis and 23,526 after layout, +1,374.77 ps setup at WC (from
 ``i_apb_paddr`` to the read data register), +39.12 ps hold at BC, no DRC
 violation, 42.2% utilization, 17.7 minutes at 9.21 GB. It passes every
 check.
+
+Control holds the run enable low in the cycle of its own flush abort, and it
+was laid out a fourth time on that RTL (``make pnr LH_UNIT=lh_ctrl``): 21,866
+cells after synthesis and 23,174 after layout, +1,361.58 ps setup at WC
+(again from ``i_apb_paddr`` to the read data register), +36.15 ps hold at BC
+(from ``i_list_overflow`` to its interrupt status bit), no DRC violation,
+42.1% utilization, 21.1 minutes at 8.36 GB. It passes every check.
 
 The map export was laid out again after its reorder buffers moved to
 register-file macros (Microarchitecture, Channel map). It passes every

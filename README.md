@@ -308,7 +308,7 @@ Sign-off figures:
 | Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 30 of 30: 22 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,510.4 ps, 660,809 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
-| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 22 of 23 finished runs pass, among them `lh_ctrl` on the RTL with the frame start at the port, `lh_trk_wr`, `lh_trk_predict`, `lh_aoa_ctrl` and `lh_aoa_wr` on the release RTL, `lh_trk_fetch`, `lh_mapx` and `lh_fft_sdf_stage` of delay 128 on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, two runs of `lh_trk_predict` and one of `lh_fft_sdf_stage` in the power-grid checks, and one of `lh_fft_sdf_stage` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
+| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 23 of 24 finished runs pass, among them `lh_ctrl` on the RTL with the run enable held in the flush cycle, `lh_trk_wr`, `lh_trk_predict`, `lh_aoa_ctrl` and `lh_aoa_wr` on the release RTL, `lh_trk_fetch`, `lh_mapx` and `lh_fft_sdf_stage` of delay 128 on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, two runs of `lh_trk_predict` and one of `lh_fft_sdf_stage` in the power-grid checks, and one of `lh_fft_sdf_stage` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
 | Netlist from X through reset | every control output known | pass on the netlist of the release RTL, 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
@@ -357,6 +357,7 @@ machine shared with other jobs.
 | `lh_ctrl` | 19,476 | +1,229.35 ps | +34.30 ps (BC) | 0 | 93.6 min, 6.91 GB | pass |
 | `lh_ctrl`, release RTL | 21,712 | +1,294.15 ps | +38.31 ps (BC) | 0 | 39.8 min, 8.58 GB | pass |
 | `lh_ctrl`, frame start at the port | 22,210 | +1,374.77 ps | +39.12 ps (BC) | 0 | 17.7 min, 9.21 GB | pass |
+| `lh_ctrl`, enable held in the flush cycle | 21,866 | +1,361.58 ps | +36.15 ps (BC) | 0 | 21.1 min, 8.36 GB | pass |
 | `lh_ingest` | 24,115 | | | | stopped twice in detailed route | no figure |
 | `lh_refdiv_lane` | 19,098 | +1,653.68 ps | +5.57 ps (WC) | 0 | 31.4 min, 6.34 GB | pass |
 | `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` | 6,527 | +1,709.80 ps | -1.57 ps (BC), 17 endpoints | 0 | 76.8 min, 4.03 GB | hold missed (first attempt) |
