@@ -225,7 +225,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make elab` | Yosys `read_slang` on the whole design; fails on a latch outside the clock gate, a combinational loop, an undriven or a multiply driven net |
 | `make test` | every unit and top-level test, fixed seeds, random initial state, assertions on |
 | `make run-<test>` | one test; logs in `build/results/` |
-| `make formal` | SymbiYosys proofs of the master port, the frame contexts and the buffer ownership rules, of the estimator's result order, read pairing, job queue and progress bounds, and of the tracker's job queue, assignments, commit, IDs and progress bounds, with their cover runs, in `dv/formal/` |
+| `make formal` | SymbiYosys proofs of the master port, the frame contexts, control's abort and run enable and the buffer ownership rules, of the estimator's result order, read pairing, job queue and progress bounds, and of the tracker's job queue, assignments, commit, IDs and progress bounds, with their cover runs, in `dv/formal/` |
 | `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC, the estimator and the tracker) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing of the default build at the slow corner, by hand (about an hour) |
@@ -305,7 +305,7 @@ Sign-off figures:
 | Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the tracker's test plan | every point hit | 63 of 63 | `make coverage` |
-| Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 30 of 30: 22 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
+| Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 31 of 31: 23 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,510.4 ps, 660,809 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
 | Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 23 of 24 finished runs pass, among them `lh_ctrl` on the RTL with the run enable held in the flush cycle, `lh_trk_wr`, `lh_trk_predict`, `lh_aoa_ctrl` and `lh_aoa_wr` on the release RTL, `lh_trk_fetch`, `lh_mapx` and `lh_fft_sdf_stage` of delay 128 on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, two runs of `lh_trk_predict` and one of `lh_fft_sdf_stage` in the power-grid checks, and one of `lh_fft_sdf_stage` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
