@@ -2091,9 +2091,11 @@ module tb_isac #(
 
   // One run of consecutive frames from a marker. Each frame's configuration
   // is committed while the one before it runs, and ENABLE is cleared once the
-  // last frame has started.
+  // last frame has started. With enabled set the caller has already written
+  // CTRL = ENABLE | COMMIT, and the first frame's settings join that commit.
   task automatic run_frames(lh_scene scene, int lengths[$], int range_starts[$], bit dump,
-                            bit second_mapper, int lead_cycles = 0, bit probe_refusals = 0);  /*verilator no_inline_task*/
+                            bit second_mapper, int lead_cycles = 0, bit probe_refusals = 0,
+                            bit enabled = 0);  /*verilator no_inline_task*/
     lh_radio_synth synth;
     frame_rec planned[$];
     lh_cfar_cfg_t run_cfar[$];
@@ -2146,7 +2148,7 @@ module tb_isac #(
     reg_write(REG_RANGE_START, 32'(range_starts[0]));
     reg_write(REG_FRAME_CFG, frame_cfg(lengths[0]));
     write_detector(run_cfar[0]);
-    reg_write(REG_CTRL, CTRL_RUN_COMMIT);
+    if (!enabled) reg_write(REG_CTRL, CTRL_RUN_COMMIT);
     poll_enable = 1'b1;
     markers_before = marker_count;
     marker_beats_before = marker_beats_seen;
@@ -2872,6 +2874,7 @@ module tb_isac #(
       "top_skip_after_drops": test_skip_after_drops();
       "top_skip_full_store": test_skip_full_store();
       "top_reenable_pending": test_reenable_pending();
+      "top_enable_release": test_enable_release();
       "top_enable_last_ref": test_enable_last_ref();
       "top_apb_reset": test_apb_reset();
       "top_drop_count": test_drop_count();

@@ -368,3 +368,13 @@ top_abort_stall_ARGS := +test=top_abort_stall
 top_abort_stall_SEED := 39
 top_abort_stall_TIMEOUT := 1200
 top_abort_stall_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_abort_stall_cfar.list
+
+# CTRL = ENABLE | COMMIT in B + 1 to B + 5 of the held final headers of the
+# run before, B being the last of their write responses, each case followed
+# by a run that is checked against the model
+TESTS += top_enable_release
+top_enable_release_TOP := tb_isac
+top_enable_release_ARGS := +test=top_enable_release
+top_enable_release_SEED := 45
+top_enable_release_TIMEOUT := 1200
+top_enable_release_POST := $(PYTHON) dv/scripts/check_cfar.py $(BUILD)/results/top_enable_release_cfar.list
