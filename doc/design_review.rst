@@ -235,7 +235,8 @@ The last column names the test or run that shows the fix, as listed by
        framer to stop, sends an abort of its own, which drops the waiting
        symbols as an ``ABORT`` while idle does, and gives the units the
        enable in the next cycle.
-     - ``ctrl_reenable``, ``top_reenable_pending``
+     - ``ctrl_reenable``, ``ctrl_flush_release``, ``top_reenable_pending``,
+       ``top_enable_release``, proof ``ctrl_abort_enable``
    * - DR26
      - The first frame of a run starts at the port in ``T`` and takes its
        context in ``T + 1``, and channels 1 to 3 stop before its first sample

@@ -43,7 +43,7 @@ Every feature below is built and runs in the top-level tests of `make test`.
 | Corner turn through memory in 256-byte tiles, exponent alignment, static-clutter removal | `top_clutter`, `top_blank_clutter`, `top_fast_mem`, `top_slow_mem` |
 | Doppler FFT of 128, 256 or 512 points, slow-time window, channel sum, binary32 map cells | `top_scene_m128`, `top_scene_m512`, `top_flen_change` |
 | Map export with a header written invalid first and valid last | every scene test, `top_axi_error_exports` |
-| APB registers with commit at the frame boundary, three frame contexts, interrupts, counters, clock gates | `top_reset`, `top_apb_reset`, `top_apb_reset_err`, `top_commit_start`, `top_commit_abort`, `top_commit_skew`, `top_commit_cancel`, `top_ctx_start`, `top_base_start`, `top_enable_clear_*`, `top_abort*`, `top_frame_skip`, `top_reenable_pending` |
+| APB registers with commit at the frame boundary, three frame contexts, interrupts, counters, clock gates | `top_reset`, `top_apb_reset`, `top_apb_reset_err`, `top_commit_start`, `top_commit_abort`, `top_commit_skew`, `top_commit_cancel`, `top_ctx_start`, `top_base_start`, `top_enable_clear_*`, `top_abort*`, `top_frame_skip`, `top_reenable_pending`, `top_enable_release` |
 | CFAR detector (cell average or ordered statistic, 3 x 3 peak grouping, exact integer sums) and a capped detection list by DMA (`CFAR_EN`) | `top_cfar_ca_m128`, `top_cfar_os_m512`, `top_cfar_cap` and others |
 | AXI error responses on every client, each followed by a clean frame | `top_axi_error`, `top_axi_error_tiles`, `top_axi_error_exports`, `top_axi_error_rows` |
 | Builds without the detector (`CFAR_EN = 0`) or without the map export (`MAP_EXPORT_EN = 0`) | `top_cfar0_scene`, `top_nomap_scene` |
