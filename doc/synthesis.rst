@@ -783,26 +783,26 @@ The figures of this section are those of the release RTL, which has every
 change since the run above, among them the clutter mean kept to a quarter
 LSB, the map export's reorder buffers on register-file macros, the commit
 judged at channel 0's port, the APB rule for a transfer that meets a reset,
-the drop count kept by the framer, and the frame start decided at channel 0's
+the drop count kept by the framer, the frame start decided at channel 0's
 port, with its context taken a cycle later and its time stamp in one register
-instead of in channel 0's skew FIFO. ``make synth SYNTH_KEEP_UNITS=1
-SYNTH_CORES=4`` took 35 minutes at 2.5 GB, on a machine shared with a CI
-run.
+instead of in channel 0's skew FIFO, and the run enable held low in the cycle
+of control's own flush abort. ``make synth SYNTH_KEEP_UNITS=1`` took 29.5
+minutes at 2.5 GB, on a machine shared with other builds.
 
 ==============  =========  ==========  ======  ===========
 Unit            Cells      Flip-flops  Macros  Area (um²)
 ==============  =========  ==========  ======  ===========
-``u_xform``     193,944    12,502      28      26,318
+``u_xform``     195,807    12,502      28      26,494
 ``u_doppler``   148,709    17,262      52      23,620
 ``u_cfar``      113,148    13,594      28      24,559
 ``u_refdiv``    87,945     6,256       140     22,728
 ``u_ctdma``     56,744     8,550       111     43,702
 ``u_ingest``    24,696     4,240       32      14,339
-``u_ctrl``      21,829     4,085       0       3,117
-``u_mapx``      10,431     1,653       8       3,884
+``u_ctrl``      21,759     4,085       0       3,113
+``u_mapx``      10,404     1,653       8       3,881
 ``u_axi_mst``   3,354      672         0       492
 top             9
-total           660,809    68,814      399     162,761
+total           662,575    68,814      399     162,930
 ==============  =========  ==========  ======  ===========
 
 No setup slack is negative at the slow corner over 83,765 endpoints. The
@@ -810,14 +810,15 @@ worst is +1,168.9 ps, from ``lane_valid_r`` of the divider to the
 address of its frequency-buffer macros, followed by the Doppler window
 product (+1,297.1 ps) and the Doppler FFT's twiddle product (+1,332.4 ps).
 In control the worst path runs from ``i_tx_marker`` through the start seen
-at the port into the sequence number of the contexts (+1,661.0 ps). The
-three ICG enable pins have +2,510.4 ps or more. The units whose RTL did not
-change come out up to 1,129 cells smaller or 164 cells larger than in the run
-before, which we have not looked into.
+at the port into the event counters (+1,666.9 ps). The three ICG enable pins
+have +2,510.4 ps or more. Against the run before, on the RTL without the
+held enable, ``u_xform`` comes out 1,863 cells larger and ``u_mapx`` 27
+smaller although their RTL did not change, which we have not looked into,
+and ``u_ctrl`` 70 smaller.
 
 ``make gate-reset`` passes on this netlist: 36 output checks of 14 control
-bits and 10 register reads, no error (Icarus compile 63 s at 6.5 GB, whole
-target 107 s). ``make gate-test`` was not run on it (see the known issues).
+bits and 10 register reads, no error (Icarus compile 50 s at 6.5 GB, run
+43 s). ``make gate-test`` was not run on it (see the known issues).
 
 Results
 ~~~~~~~

@@ -235,7 +235,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and one top-level test on the netlist in Verilator (`GATE_TOP=lh_aoa` or `lh_trk` for the other blocks), by hand |
 
 The three shipped builds are the default (detector and map export), `CFAR_EN = 0`
-and `MAP_EXPORT_EN = 0`. The default build has 660,809 cells after
+and `MAP_EXPORT_EN = 0`. The default build has 662,575 cells after
 synthesis, so `make pnr` lays it out unit by unit, by default the units
 within 40,000 cells (`lh_axi_mst`, `lh_mapx`, `lh_ctrl`, `lh_ingest`). The
 larger units have no size parameters of their own and are laid out one
@@ -307,9 +307,9 @@ Sign-off figures:
 | Cover points of the tracker's test plan | every point hit | 63 of 63 | `make coverage` |
 | Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 31 of 31: 23 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,510.4 ps, 660,809 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
+| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,510.4 ps, 662,575 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
 | Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 23 of 24 finished runs pass, among them `lh_ctrl` on the RTL with the run enable held in the flush cycle, `lh_trk_wr`, `lh_trk_predict`, `lh_aoa_ctrl` and `lh_aoa_wr` on the release RTL, `lh_trk_fetch`, `lh_mapx` and `lh_fft_sdf_stage` of delay 128 on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, two runs of `lh_trk_predict` and one of `lh_fft_sdf_stage` in the power-grid checks, and one of `lh_fft_sdf_stage` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
-| Netlist from X through reset | every control output known | pass on the netlist of the release RTL, 36 output checks and 10 register reads | `make gate-reset` |
+| Netlist from X through reset | every control output known | pass on the netlist of the current RTL, 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
 | One estimator test on its netlist | `aoa_errors` passes | pass on the netlist of the release RTL | `make gate-test GATE_TOP=lh_aoa` |
