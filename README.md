@@ -300,7 +300,7 @@ Sign-off figures:
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unit and top-level tests, all three blocks | every test passes | 310 of 311 in the last `.ci/run`, the other a listed known failure (`ctrl_random_seed22`) | `make test` |
+| Unit and top-level tests, all three blocks | every test passes | 313 of 313 in the last `.ci/run`, no listed known failure | `make test` |
 | Line and branch coverage of each block, less listed exclusions | at least 90% each | Lhotse-ISAC lines 4,262 of 4,262 (100.0%), branches 2,495 of 2,499 (99.8%); the estimator lines 2,029 of 2,036 (99.7%), branches 1,517 of 1,524 (99.5%); the tracker lines 2,735 of 2,754 (99.3%), branches 1,913 of 1,927 (99.3%); the shared files 89 of 89 and 40 of 40, in the last `.ci/run` | `make coverage` (in CI as `make coverage-report` after `make test`) |
 | Cover points of the Lhotse-ISAC test plan | every point hit | 31 of 31 | `make coverage` |
 | Cover points of the estimator's test plan | every point hit | 31 of 31 | `make coverage` |
@@ -317,10 +317,10 @@ Sign-off figures:
 | One tracker test on its netlist | `trk_errors` passes | pass on the netlist of the release RTL | `make gate-test GATE_TOP=lh_trk` |
 
 The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
-cache took 17.2 minutes on 8 cores, beside a full synthesis, and 129.1
-CPU-minutes over its steps: `make test` 88.4 (builds 28.3, simulations 43.7,
-the rest mostly the Python checks after them, 12.5 minutes wall), `make
-formal` 15.1 (30 runs beside the suite), `make mutants` 25.1 (93 rows), and
+cache took 15.2 minutes on 8 cores and 120.4 CPU-minutes over its steps:
+`make test` 84.7 (builds 27.0, simulations 42.9, the rest mostly the
+Python checks after them, 11.4 minutes wall), `make formal` 13.5 (31 runs
+beside the suite), `make mutants` 21.7 (93 rows), and
 lint, elaboration and the coverage report under a minute together. That is
 within the 180 CPU-minutes that let it finish on 2 cores inside the two-hour
 limit. The mutation copies build from the compiler cache
