@@ -642,6 +642,14 @@ module tb_isac #(
     return LIST_BASE + 40'(ctx) * LIST_CTX_STRIDE;
   endfunction
 
+  function automatic logic [ADDR_W-1:0] map_header_addr(int ctx);
+    return MAP_HDR_BASE + 40'(ctx * MAP_HDR_BYTES);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] chan_header_addr(int ctx);
+    return CHMAP_HDR_BASE + 40'(ctx * CHMAP_HDR_BYTES);
+  endfunction
+
   function automatic logic [ADDR_W-1:0] burst_end(logic [ADDR_W-1:0] addr, int len);
     return addr + 40'(16 * len + 15);
   endfunction
@@ -831,7 +839,7 @@ module tb_isac #(
       return;
     end
 
-    first_word = int'((b.addr - CHMAP_HDR_BASE - 40'(ctx * CHMAP_HDR_BYTES)) / 4);
+    first_word = int'((b.addr - chan_header_addr(ctx)) / 4);
     for (int beat = 0; beat <= b.len; beat++)
     for (int lane = 0; lane < 4; lane++) begin
       word = first_word + 4 * beat + lane;
@@ -901,7 +909,7 @@ module tb_isac #(
       return;
     end
 
-    first_word = int'((b.addr - MAP_HDR_BASE - 40'(ctx * MAP_HDR_BYTES)) / 4);
+    first_word = int'((b.addr - map_header_addr(ctx)) / 4);
     for (int beat = 0; beat <= b.len; beat++)
     for (int lane = 0; lane < 4; lane++) begin
       word = first_word + 4 * beat + lane;

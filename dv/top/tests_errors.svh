@@ -45,7 +45,7 @@ logic [1:0] error_r_resp[4];
 function automatic logic [ADDR_W-1:0] region_base(error_region_e region, int ctx);
   case (region)
     REGION_CT: return CT_BASE + 40'(ctx) * CT_CTX_STRIDE;
-    REGION_MAP_HEADER: return MAP_HDR_BASE + 40'(ctx * MAP_HDR_BYTES);
+    REGION_MAP_HEADER: return map_header_addr(ctx);
     REGION_MAP_ROW: return MAP_BASE + 40'(ctx) * MAP_CTX_STRIDE;
     default: return list_region(ctx);
   endcase
@@ -237,7 +237,7 @@ endfunction
 function automatic void check_final_headers(frame_rec f);
   logic [ADDR_W-1:0] map_header;
   logic [ADDR_W-1:0] list_header;
-  map_header  = MAP_HDR_BASE + 40'(f.ctx * MAP_HDR_BYTES);
+  map_header  = map_header_addr(f.ctx);
   list_header = list_region(f.ctx);
   for (int w = 0; w < 16; w++) begin
     if (memory_word(map_header + 40'(4 * w)) != f.map_words[w])

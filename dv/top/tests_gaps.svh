@@ -551,7 +551,7 @@ task automatic abort_next_frame(int unsigned seed, int marker_offset, inout int 
   dropped = f.header_dropped;
   dropped_total += dropped;
   $display("frame %0d header reports %0d dropped symbols", f.seq, dropped);
-  word = u_mem.peek(64'(MAP_HDR_BASE + 40'(f.ctx * MAP_HDR_BYTES) + 40'h10));
+  word = u_mem.peek(64'(map_header_addr(f.ctx) + 40'h10));
   if (dropped < 0 || dropped > 2)
     fail($sformatf(
          "frame %0d dropped %0d symbols, only the two in the buffers can wait", f.seq, dropped));

@@ -171,14 +171,6 @@ localparam longint RELEASE_LEAD = 60;
 localparam longint HEADER_WAIT_LIMIT = 1_000_000;
 localparam longint RELEASE_SETTLE = 20_000;
 
-function automatic logic [ADDR_W-1:0] map_header_addr(int ctx);
-  return MAP_HDR_BASE + 40'(ctx * MAP_HDR_BYTES);
-endfunction
-
-function automatic logic [ADDR_W-1:0] chan_header_addr(int ctx);
-  return CHMAP_HDR_BASE + 40'(ctx * CHMAP_HDR_BYTES);
-endfunction
-
 // A complete write of a final header that still waits for its response:
 // the burst that carries the header's flags word with VALID set
 function automatic bit final_header_waiting(logic [AXI_ID_W-1:0] id, logic [ADDR_W-1:0] flags_addr);
