@@ -52,7 +52,7 @@ ifeq ($(COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
 endif
 
-.PHONY: all ci lint elab test test-times coverage coverage-report formal mutants synth clean pnr $(addprefix run-,$(TESTS))
+.PHONY: all ci lint elab test test-times coverage coverage-report formal mutants synth clean pnr pnr-run $(addprefix run-,$(TESTS))
 
 all: lint elab test
 
@@ -308,39 +308,53 @@ mutants:
 print-top-%:
 	@echo $($*_TOP)
 
-# Layout of one unit or a list of units (LH_UNIT) with the OpenROAD flow
-# scripts, each from its own copy of rtl/ and syn/ in $(PNR_DIR)/<unit>,
-# followed by syn/pnr_check.py on the flow's reports. Units run one after the
-# other, and the target fails if the flow or the check failed on any of them.
-# This is not part of CI, because even a unit of 6,000 cells takes most of an
-# hour.
-# A unit can be any module of the design, with parameter overrides after a
-# colon (lh_fft_rotator:SPAN=1024,SPATIAL=0). PNR_STOP=synth stops each run
-# after synthesis and prints its cell count.
-LH_UNIT ?= $(PNR_UNITS)
+# Layout with the OpenROAD flow scripts. Each entry of LH_UNIT is one run,
+# <unit>[.<instance path>][:<parameters>][/<child>+<child>...]. The path
+# takes an instance inside the unit as the top, as elaborated there, and the
+# children after the slash are cut out of the top, their pins becoming ports
+# (syn/split.tcl). For example lh_xform.u_core/lh_fft_rotator+lh_fft_sdf_stage
+# is the transform core without its rotators and delay-feedback stages. Each
+# run copies rtl/ and syn/ to $(PNR_DIR)/<run>, runs the flow there and then
+# syn/pnr_check.py on its reports. PNR_JOBS runs go at once, each on PNR_CORES
+# cores, and the target fails if the flow or the check failed on any run.
+# PNR_STOP=synth stops each run after synthesis and prints its cells. The
+# default list covers every unit of the three blocks (doc/layout.rst).
 PNR_STOP ?= finish
-PNR_UNITS := lh_axi_mst lh_mapx lh_ctrl lh_ingest
 PNR_DIR ?= $(BUILD)/pnr
+PNR_JOBS ?= 2
 PNR_CORES ?= 4
+include syn/pnr_units.mk
+LH_UNIT ?= $(PNR_UNITS)
 
 pnr:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "pnr: FLOW_HOME must point to the flow folder of the OpenROAD flow scripts"; exit 1; fi
-	@failed=""; for spec in $(LH_UNIT); do \
-	  unit=$${spec%%:*}; params=$$(echo "$$spec" | sed -n 's/^[^:]*://p'); \
-	  name=$$(echo "$$spec" | tr ':,=' '___'); \
-	  dir=$(PNR_DIR)/$$name; rm -rf $$dir && mkdir -p $$dir && cp -r rtl syn $$dir/ || exit 1; \
-	  echo "pnr: $$spec, log in $$dir/flow.log"; \
-	  if MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
-	      DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$name/syn/config.mk LH_UNIT=$$unit LH_PARAMS="$$params" \
-	      NUM_CORES=$(PNR_CORES) $(PNR_STOP) > $$dir/flow.log 2>&1; then \
-	    if [ "$(PNR_STOP)" = finish ]; then $(PYTHON) syn/pnr_check.py $$dir $$unit || failed="$$failed $$spec"; \
-	    else grep -E "cells$$" $$dir/reports/asap7/$$unit/base/synth_stat.txt | head -1; fi; \
-	  else \
-	    tail -30 $$dir/flow.log; echo "pnr: the flow failed on $$spec"; failed="$$failed $$spec"; \
-	  fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "pnr: failed on$$failed"; exit 1; fi
+	@mkdir -p $(PNR_DIR) && rm -f $(PNR_DIR)/failed && touch $(PNR_DIR)/failed
+	@printf '%s\n' $(LH_UNIT) | xargs -P $(PNR_JOBS) -I{} \
+	  $(MAKE) --no-print-directory pnr-run PNR_SPEC={} || true
+	@if [ -s $(PNR_DIR)/failed ]; then echo "pnr: failed on $$(sort $(PNR_DIR)/failed | tr '\n' ' ')"; exit 1; fi
+	@echo "pnr: every run passed"
+
+PNR_SPEC ?=
+pnr-run:
+	@spec='$(PNR_SPEC)'; unit=$${spec%%[.:/]*}; rest=$${spec#"$$unit"}; \
+	keep=$$(echo "$$rest" | sed -n 's|^\.\([^:/]*\).*|\1|p'); \
+	params=$$(echo "$$rest" | sed -n 's|^[^:/]*:\([^/]*\).*|\1|p'); \
+	cut=$$(echo "$$rest" | sed -n 's|^[^/]*/||p' | tr '+' ' '); \
+	name=$$(echo "$$spec" | sed 's/[^A-Za-z0-9]\{1,\}/_/g; s/_$$//'); dir=$(PNR_DIR)/$$name; \
+	rm -rf $$dir && mkdir -p $$dir && cp -r rtl syn $$dir/ || { echo "$$spec" >> $(PNR_DIR)/failed; exit 1; }; \
+	echo "pnr: $$spec started, log in $$dir/flow.log"; \
+	if MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$name/syn/config.mk LH_UNIT=$$unit LH_KEEP="$$keep" \
+	    LH_PARAMS="$$params" LH_CUT="$$cut" NUM_CORES=$(PNR_CORES) $(PNR_STOP) > $$dir/flow.log 2>&1; then \
+	  if [ "$(PNR_STOP)" = finish ]; then \
+	    $(PYTHON) syn/pnr_check.py $$dir $$unit "$$spec" > $$dir/check.log 2>&1 || echo "$$spec" >> $(PNR_DIR)/failed; \
+	  else grep -E "cells$$" $$dir/reports/asap7/$$unit/base/synth_stat.txt | head -1 > $$dir/check.log; fi; \
+	else \
+	  tail -30 $$dir/flow.log > $$dir/check.log; echo "pnr: the flow failed on $$spec" >> $$dir/check.log; \
+	  echo "$$spec" >> $(PNR_DIR)/failed; \
+	fi; \
+	echo "pnr: $$spec finished"; cat $$dir/check.log
 
 # Gate-level simulation of the synthesized netlist, outside CI. GATE_TOP picks
 # lh_isac, lh_aoa or lh_trk, and NETLIST defaults to the output of make synth

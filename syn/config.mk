@@ -19,6 +19,11 @@ LH_FILE_LIST := $(if $(filter lh_aoa%,$(LH_UNIT)),rtl/lh_aoa.f,$(if $(filter lh_
 export VERILOG_FILES = $(addprefix $(LH_ROOT)/,$(shell cd $(LH_ROOT) && awk -f syn/flist.awk $(LH_FILE_LIST)))
 export SDC_FILE      = $(LH_ROOT)/syn/constraint.sdc
 
+# LH_KEEP and LH_CUT take the top of a run from inside a unit (syn/split.tcl)
+export LH_KEEP ?=
+export LH_CUT ?=
+export SYNTH_CANONICALIZE_TCL = $(LH_ROOT)/syn/split.tcl
+
 comma := ,
 ifeq ($(LH_UNIT),lh_isac)
 export VERILOG_TOP_PARAMS = CFAR_EN 1 MAP_EXPORT_EN 1
@@ -60,22 +65,27 @@ LH_RAM_MACROS += fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS  = $(foreach macro,$(LH_RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(LH_RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # The grid drops its core straps within 2 um of a macro. In the prediction
-# unit and the delay-feedback stage the macro placer left strips of rows
-# between such regions that the grid could not supply (PDN-0179, PSM-0069),
-# so there the placer keeps 4 um, and no row comes within 2 um of a region.
-LH_WIDE_HALO_UNITS = lh_trk_predict lh_fft_sdf_stage
+# unit the macro placer left strips of rows between such regions that the
+# grid could not supply (PDN-0179), so there the placer keeps 4 um.
+LH_WIDE_HALO_UNITS = lh_trk_predict
 export MACRO_PLACE_HALO = $(if $(filter $(LH_WIDE_HALO_UNITS),$(LH_UNIT)),4 4,2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Floorplan
 # The tracker's fetch unit is mostly its measurement RAM (14 macros of 512x8
 # beside 520 um2 of cells), whose macros and halos leave the macro placer no
-# tiling at 40%. The delay-feedback stage's 14 line-buffer macros with their
-# 4 um halos do not fit at 40% either (MPL-0065).
-export CORE_UTILIZATION  = $(if $(filter lh_trk_fetch,$(LH_UNIT)),20,$(if $(filter lh_fft_sdf_stage,$(LH_UNIT)),30,40))
+# tiling at 40%.
+export CORE_UTILIZATION  = $(if $(filter lh_trk_fetch,$(LH_UNIT)),20,40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+# Rows stop 3 um from every macro, 1 um outside the 2 um region where the
+# grid replaces its core straps by the macro's own. With rows cut at 2 um, the
+# rail of a row that began just outside that region had no strap to reach
+# (lh_ingest, PSM-0069), and row pieces shorter than 6 um can fall between
+# two straps, so they are not made at all.
+export TAPCELL_TCL = $(LH_ROOT)/syn/tapcell.tcl
 
 # Power grid, the platform's with straps of our own over every RAM macro, and
 # a supply check right after it

@@ -1,0 +1,54 @@
+# Run top taken from inside a unit, with child instances cut out
+set top $::env(DESIGN_NAME)
+set list_file $::env(OBJECTS_DIR)/split.txt
+
+proc read_lines {path} {
+  set handle [open $path]
+  set lines [split [string trim [read $handle]] "\n"]
+  close $handle
+  return $lines
+}
+
+# LH_KEEP is an instance path inside the unit. That instance, as elaborated
+# there, becomes the top under the unit's name, so that a child is laid out
+# with exactly the parameters its parent gives it.
+if {[info exists ::env(LH_KEEP)] && $::env(LH_KEEP) ne ""} {
+  yosys tee -q -o $list_file ls
+  set suffix "\$$top.$::env(LH_KEEP)"
+  set found {}
+  foreach line [read_lines $list_file] {
+    set module [string trim $line]
+    if {[string match "*$suffix" $module] && [string first "\$" $module] == [string length $module] - [string length $suffix]} {
+      lappend found $module
+    }
+  }
+  if {[llength $found] != 1} {
+    error "split: [llength $found] modules for instance $::env(LH_KEEP) of $top"
+  }
+  yosys hierarchy -top [lindex $found 0]
+  yosys rename [lindex $found 0] $top
+}
+
+# LH_CUT names child modules. Every instance of them is taken out of the top,
+# and its pins become ports of the top, <instance>__<pin>, with the instance
+# name reduced to letters, digits and underscores.
+if {[info exists ::env(LH_CUT)] && $::env(LH_CUT) ne ""} {
+  foreach module $::env(LH_CUT) {
+    yosys tee -q -o $list_file select -list "$top/t:$module" "$top/t:$module\$*"
+    set cells [read_lines $list_file]
+    if {[lindex $cells 0] eq ""} {
+      error "split: $top has no instance of $module"
+    }
+    yosys cd $top
+    foreach cell $cells {
+      set name [string range $cell [string length "$top/"] end]
+      yosys rename $name cut_[regsub -all {[^A-Za-z0-9_]+} $name _]
+    }
+    yosys cd ..
+    yosys expose -evert -sep __ "$top/t:$module" "$top/t:$module\$*"
+  }
+
+  # The clock input of a cut instance would make the clock drive an output
+  yosys delete -port "$top/o:*__i_clk"
+  yosys hierarchy -top $top
+}
