@@ -18,7 +18,8 @@ if {[info exists ::env(LH_KEEP)] && $::env(LH_KEEP) ne ""} {
   set found {}
   foreach line [read_lines $list_file] {
     set module [string trim $line]
-    if {[string match "*$suffix" $module] && [string first "\$" $module] == [string length $module] - [string length $suffix]} {
+    set start [expr {[string length $module] - [string length $suffix]}]
+    if {$start > 0 && [string range $module $start end] eq $suffix && [string first "\$" $module] == $start} {
       lappend found $module
     }
   }
