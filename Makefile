@@ -336,17 +336,20 @@ pnr:
 	@echo "pnr: every run passed"
 
 PNR_SPEC ?=
+PNR_NAME = $(shell echo '$(PNR_SPEC)' | sed 's/[^A-Za-z0-9]\{1,\}/_/g; s/_$$//')
+PNR_UTILIZATION = $(PNR_UTILIZATION_$(PNR_NAME))
 pnr-run:
 	@spec='$(PNR_SPEC)'; unit=$${spec%%[.:/]*}; rest=$${spec#"$$unit"}; \
 	keep=$$(echo "$$rest" | sed -n 's|^\.\([^:/]*\).*|\1|p'); \
 	params=$$(echo "$$rest" | sed -n 's|^[^:/]*:\([^/]*\).*|\1|p'); \
 	cut=$$(echo "$$rest" | sed -n 's|^[^/]*/||p' | tr '+' ' '); \
-	name=$$(echo "$$spec" | sed 's/[^A-Za-z0-9]\{1,\}/_/g; s/_$$//'); dir=$(PNR_DIR)/$$name; \
+	name=$(PNR_NAME); dir=$(PNR_DIR)/$$name; \
 	rm -rf $$dir && mkdir -p $$dir && cp -r rtl syn $$dir/ || { echo "$$spec" >> $(PNR_DIR)/failed; exit 1; }; \
 	echo "pnr: $$spec started, log in $$dir/flow.log"; \
 	if MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$name/syn/config.mk LH_UNIT=$$unit LH_KEEP="$$keep" \
-	    LH_PARAMS="$$params" LH_CUT="$$cut" NUM_CORES=$(PNR_CORES) $(PNR_STOP) > $$dir/flow.log 2>&1; then \
+	    LH_PARAMS="$$params" LH_CUT="$$cut" NUM_CORES=$(PNR_CORES) $(if $(PNR_UTILIZATION),CORE_UTILIZATION=$(PNR_UTILIZATION)) \
+	    $(PNR_STOP) > $$dir/flow.log 2>&1; then \
 	  if [ "$(PNR_STOP)" = finish ]; then \
 	    $(PYTHON) syn/pnr_check.py $$dir $$unit "$$spec" > $$dir/check.log 2>&1 || echo "$$spec" >> $(PNR_DIR)/failed; \
 	  else grep -E "cells$$" $$dir/reports/asap7/$$unit/base/synth_stat.txt | head -1 > $$dir/check.log; fi; \

@@ -1,36 +1,36 @@
 # Layout runs of make pnr, every unit of the three blocks
 #
 # A unit within 40,000 cells after synthesis is one run. A larger unit is one
-# run of its own logic with its large children cut out (<unit>/<child>+...)
-# and one run for each distinct child, in the same way further down. A block's
-# top is a run of its own with every unit cut out. doc/layout.rst gives the
-# cells of every run.
+# run of its own logic with its large children cut out, and one run of each
+# distinct child taken from inside it, down to runs within 40,000 cells.
+# Children that are the same module with the same parameters, such as the
+# four divider lanes, are laid out once. doc/layout.rst gives the cells of
+# every run.
 
-PNR_ISAC_UNITS := lh_ctrl lh_ingest lh_xform lh_refdiv lh_ctdma lh_doppler lh_mapx lh_cfar lh_axi_mst
-PNR_AOA_UNITS := lh_aoa_ctrl lh_aoa_fetch lh_aoa_snap lh_aoa_beam lh_aoa_peak lh_aoa_wr
-PNR_TRK_UNITS := lh_trk_ctrl lh_trk_fetch lh_trk_predict lh_trk_assoc lh_trk_update lh_trk_wr
-plus = $(subst $(eval) ,+,$(strip $(1)))
+PNR_ISAC := lh_axi_mst lh_mapx lh_ctrl lh_ingest
+PNR_ISAC += lh_ctdma/lh_ctdma_rd+lh_ctdma_tile lh_ctdma.u_rd lh_ctdma.u_tile
+PNR_ISAC += lh_refdiv/lh_refdiv_lane lh_refdiv.g_lane[0].u_lane
+PNR_ISAC += lh_cfar/lh_cfar_core lh_cfar.u_core
+PNR_ISAC += lh_doppler/lh_doppler_fft lh_doppler.u_fft/lh_doppler_bf+lh_doppler_twmul
+PNR_ISAC += $(foreach stage,0 1 2 3 4 5 6 7 8,lh_doppler.u_fft.g_stage[$(stage)].u_bf)
+PNR_ISAC += $(foreach stage,0 2 4 6,lh_doppler.u_fft.g_stage[$(stage)].g_mul.u_twmul)
+PNR_ISAC += lh_xform/lh_fft_core lh_xform.u_core/lh_fft_rotator+lh_fft_sdf_stage
+PNR_ISAC += lh_xform.u_core.u_rotate_lanes
+PNR_ISAC += $(foreach pair,0 1 2,lh_xform.u_core.g_pair[$(pair)].g_rotate.u_rotate)
+PNR_ISAC += $(foreach pair,0 1 2 3,lh_xform.u_core.g_pair[$(pair)].u_first lh_xform.u_core.g_pair[$(pair)].u_second)
 
-PNR_ISAC := lh_isac/$(call plus,$(PNR_ISAC_UNITS))
-PNR_ISAC += lh_axi_mst lh_mapx lh_ctrl lh_ingest
-PNR_ISAC += lh_ctdma/lh_ctdma_rd lh_ctdma_rd
-PNR_ISAC += lh_refdiv/lh_refdiv_lane lh_refdiv_lane
-PNR_ISAC += lh_cfar/lh_cfar_core lh_cfar_core/lh_cfar_fix+lh_cfar_rank lh_cfar_fix lh_cfar_rank:SLOTS=32,KEY_W=32
-PNR_ISAC += lh_doppler/lh_doppler_fft lh_doppler_fft/lh_doppler_bf+lh_doppler_twmul
-PNR_ISAC += $(foreach s,0 1 2 3 4 5 6 7 8,lh_doppler_bf:DELAY=$(shell echo $$((256 >> $(s)))),IN_W=$(shell echo $$((21 + $(s)))),ROTATE=$(shell echo $$(($(s) % 2))))
-PNR_ISAC += $(foreach s,0 2 4 6,lh_doppler_twmul:STAGE=$(shell echo $$((256 >> $(s)))),W=$(shell echo $$((22 + $(s)))))
-PNR_ISAC += lh_xform/lh_fft_core lh_fft_core/lh_fft_rotator+lh_fft_sdf_stage
-PNR_ISAC += lh_fft_rotator:SPAN=1024,SPATIAL=1 $(foreach span,256 64 16,lh_fft_rotator:SPAN=$(span),SPATIAL=0)
-PNR_ISAC += $(foreach delay,128 32 8 2,lh_fft_sdf_stage:DELAY=$(delay),TRIVIAL=0)
-PNR_ISAC += $(foreach delay,64 16 4 1,lh_fft_sdf_stage:DELAY=$(delay),TRIVIAL=1)
+PNR_AOA := lh_aoa_ctrl lh_aoa_fetch lh_aoa_snap lh_aoa_peak lh_aoa_wr
+PNR_AOA += lh_aoa_beam/lh_aoa_dot lh_aoa_beam.u_az_dot lh_aoa_beam.u_el_dot
 
-PNR_AOA := lh_aoa/$(call plus,$(PNR_AOA_UNITS))
-PNR_AOA += lh_aoa_ctrl lh_aoa_fetch lh_aoa_snap lh_aoa_peak lh_aoa_wr
-PNR_AOA += lh_aoa_beam/lh_aoa_dot lh_aoa_dot:IN_W=18,OUT_W=20,TAG_W=7 lh_aoa_dot:IN_W=20,OUT_W=22,TAG_W=68
-
-PNR_TRK := lh_trk/$(call plus,$(PNR_TRK_UNITS))
-PNR_TRK += lh_trk_ctrl lh_trk_fetch lh_trk_predict lh_trk_wr
-PNR_TRK += lh_trk_assoc/lh_trk_gate lh_trk_gate:TAG_W=18
-PNR_TRK += lh_trk_update/lh_trk_birth lh_trk_birth
+PNR_TRK := lh_trk_ctrl lh_trk_fetch lh_trk_predict lh_trk_wr
+PNR_TRK += lh_trk_assoc/lh_trk_gate lh_trk_assoc.g_lane[0].u_gate
+PNR_TRK += lh_trk_update/lh_trk_birth lh_trk_update.u_birth
 
 PNR_UNITS := $(PNR_ISAC) $(PNR_AOA) $(PNR_TRK)
+
+# Runs whose ports need more die edge than 40% utilization gives. We allow
+# about 0.14 um of edge a pin, which the 1,142 pins of lh_axi_mst had.
+PNR_UTILIZATION_lh_xform_u_core_lh_fft_rotator_lh_fft_sdf_stage := 4
+PNR_UTILIZATION_lh_xform_lh_fft_core := 30
+PNR_UTILIZATION_lh_trk_assoc_lh_trk_gate := 30
+PNR_UTILIZATION_lh_trk_update_lh_trk_birth := 25
