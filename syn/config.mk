@@ -80,11 +80,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
-# Rows stop 3 um from every macro, 1 um outside the 2 um region where the
-# grid replaces its core straps by the macro's own. With rows cut at 2 um, the
-# rail of a row that began just outside that region had no strap to reach
-# (lh_ingest, PSM-0069), and row pieces shorter than 6 um can fall between
-# two straps, so they are not made at all.
+# Rows stop 2 um from every macro, and row pieces shorter than 6 um, which
+# can fall between two straps of the power grid, are not made.
 export TAPCELL_TCL = $(LH_ROOT)/syn/tapcell.tcl
 
 # Power grid, the platform's with straps of our own over every RAM macro, and

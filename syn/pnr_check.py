@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout sign-off of one flow run: python3 syn/pnr_check.py <run folder> <top>"""
+"""Layout sign-off of one flow run: python3 syn/pnr_check.py <run folder> <top> [<run name>]"""
 
 import glob
 import json
@@ -67,9 +67,10 @@ def path(found, title):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: pnr_check.py <run folder> <top>")
-    run, top = sys.argv[1:]
+    if len(sys.argv) not in (3, 4):
+        fail("usage: pnr_check.py <run folder> <top> [<run name>]")
+    run, top = sys.argv[1:3]
+    run_name = sys.argv[3] if len(sys.argv) == 4 else top
     reports = f"{run}/reports/asap7/{top}/base"
     logs = f"{run}/logs/asap7/{top}/base"
 
@@ -142,7 +143,7 @@ def main():
         ("run time (min)", f"{seconds / 60:.1f}"),
         ("peak memory (GB)", f"{peak / 1024 / 1024:.2f}"),
     ]
-    print(f"pnr {top}")
+    print(f"pnr {run_name}")
     for name, figure in rows:
         print(f"  {name:<36} {figure}")
 
@@ -156,8 +157,8 @@ def main():
     if unrouted:
         failures.append("unrouted nets")
     if failures:
-        fail(f"{top}: {', '.join(failures)}")
-    print(f"pnr check: {top} passed")
+        fail(f"{run_name}: {', '.join(failures)}")
+    print(f"pnr check: {run_name} passed")
 
 
 main()

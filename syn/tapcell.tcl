@@ -1,3 +1,3 @@
-# Tap and end cells, with rows kept clear of the macro grid regions
+# Tap and end cells, with no row piece shorter than 6 um
 tapcell -distance 25 -tapcell_master $::env(TAP_CELL_NAME) -endcap_master $::env(TAP_CELL_NAME) \
-  -halo_width_x 3 -halo_width_y 3 -row_min_width 6
+  -halo_width_x $::env(MACRO_ROWS_HALO_X) -halo_width_y $::env(MACRO_ROWS_HALO_Y) -row_min_width 6
