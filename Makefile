@@ -337,7 +337,6 @@ pnr:
 
 PNR_SPEC ?=
 PNR_NAME = $(shell echo '$(PNR_SPEC)' | sed 's/[^A-Za-z0-9]\{1,\}/_/g; s/_$$//')
-PNR_UTILIZATION = $(PNR_UTILIZATION_$(PNR_NAME))
 pnr-run:
 	@spec='$(PNR_SPEC)'; unit=$${spec%%[.:/]*}; rest=$${spec#"$$unit"}; \
 	keep=$$(echo "$$rest" | sed -n 's|^\.\([^:/]*\).*|\1|p'); \
@@ -348,7 +347,7 @@ pnr-run:
 	echo "pnr: $$spec started, log in $$dir/flow.log"; \
 	if MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$name/syn/config.mk LH_UNIT=$$unit LH_KEEP="$$keep" \
-	    LH_PARAMS="$$params" LH_CUT="$$cut" NUM_CORES=$(PNR_CORES) $(if $(PNR_UTILIZATION),CORE_UTILIZATION=$(PNR_UTILIZATION)) \
+	    LH_PARAMS="$$params" LH_CUT="$$cut" NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$(PNR_NAME)) \
 	    $(PNR_STOP) > $$dir/flow.log 2>&1; then \
 	  if [ "$(PNR_STOP)" = finish ]; then \
 	    $(PYTHON) syn/pnr_check.py $$dir $$unit "$$spec" > $$dir/check.log 2>&1 || echo "$$spec" >> $(PNR_DIR)/failed; \

@@ -28,9 +28,15 @@ PNR_TRK += lh_trk_update/lh_trk_birth lh_trk_update.u_birth
 
 PNR_UNITS := $(PNR_ISAC) $(PNR_AOA) $(PNR_TRK)
 
-# Runs whose ports need more die edge than 40% utilization gives. We allow
-# about 0.14 um of edge a pin, which the 1,142 pins of lh_axi_mst had.
-PNR_UTILIZATION_lh_xform_u_core_lh_fft_rotator_lh_fft_sdf_stage := 4
-PNR_UTILIZATION_lh_xform_lh_fft_core := 30
-PNR_UTILIZATION_lh_trk_assoc_lh_trk_gate := 30
-PNR_UTILIZATION_lh_trk_update_lh_trk_birth := 25
+# Flow settings of single runs. Cut tops whose ports need more die edge than
+# 40% utilization gives get a lower one, allowing about 0.14 um of edge a
+# pin, which the 1,142 pins of lh_axi_mst had.
+PNR_ARGS_lh_xform_u_core_lh_fft_rotator_lh_fft_sdf_stage := CORE_UTILIZATION=4
+PNR_ARGS_lh_xform_lh_fft_core := CORE_UTILIZATION=30
+PNR_ARGS_lh_trk_assoc_lh_trk_gate := CORE_UTILIZATION=30
+PNR_ARGS_lh_trk_update_lh_trk_birth := CORE_UTILIZATION=25
+
+# The ingest unit's 32 bank macros draw its cells together, and at the
+# default density the detailed router left thousands of M2 spacing and
+# short violations (6,165 after its first pass).
+PNR_ARGS_lh_ingest := CORE_UTILIZATION=30 PLACE_DENSITY=0.40
