@@ -52,7 +52,7 @@ ifeq ($(COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
 endif
 
-.PHONY: all ci lint elab test test-times coverage coverage-report formal mutants synth clean pnr $(addprefix run-,$(TESTS))
+.PHONY: all ci lint elab test test-times coverage coverage-report formal mutants synth synth-block clean pnr $(addprefix run-,$(TESTS))
 
 all: lint elab test
 
@@ -231,8 +231,21 @@ coverage-report:
 
 # Synthesis on ASAP7 with the OpenROAD flow scripts, from a copy of rtl/ and
 # syn/ in $(BUILD)/synth, then setup timing of the netlist at the slow corner.
-# SYNTH_TOP=lh_aoa synthesizes the estimator in $(BUILD)/synth-lh_aoa. The
-# target fails if the flow cannot run or if any setup slack is negative.
+# synth-block runs one block, SYNTH_TOP, and fails if the flow cannot run or
+# if any setup slack is negative. The estimator runs in $(BUILD)/synth-lh_aoa
+# and the tracker in $(BUILD)/synth-lh_trk.
+# synth runs synth-block on every block of SYNTH_TOPS (all three, or SYNTH_TOP
+# when it is given), up to SYNTH_JOBS at a time, each into
+# $(BUILD)/synth-<top>.log. The logs are printed only at the end so that the
+# reports of two blocks never interleave. A block whose run did not end with
+# exit status 0 counts as failed.
+SYNTH_BLOCKS := lh_isac lh_aoa lh_trk
+ifeq ($(origin SYNTH_TOP),undefined)
+SYNTH_TOPS ?= $(SYNTH_BLOCKS)
+else
+SYNTH_TOPS ?= $(SYNTH_TOP)
+endif
+SYNTH_JOBS ?= 3
 SYNTH_TOP ?= lh_isac
 SYNTH_DIR := $(BUILD)/synth$(if $(filter-out lh_isac,$(SYNTH_TOP)),-$(SYNTH_TOP))
 SYNTH_REPORTS := $(SYNTH_DIR)/reports/asap7/$(SYNTH_TOP)/base
@@ -244,6 +257,15 @@ SYNTH_PLATFORM_FILES := $(foreach macro,$(SYNTH_MACROS),lef/$(macro).lef lib/NLD
   yoSys/cells_clkgate_R.v
 
 synth:
+	@mkdir -p $(BUILD) && rm -f $(foreach top,$(SYNTH_TOPS),$(BUILD)/synth-$(top).log $(BUILD)/synth-$(top).rc)
+	@echo $(SYNTH_TOPS) | xargs -r -n 1 -P $(SYNTH_JOBS) bash -c 'echo "synth: $$0, log in $(BUILD)/synth-$$0.log"; \
+	  $(MAKE) --no-print-directory synth-block SYNTH_TOP=$$0 > $(BUILD)/synth-$$0.log 2>&1; \
+	  echo $$? > $(BUILD)/synth-$$0.rc; echo "synth: $$0 finished"'
+	@failed=""; for top in $(SYNTH_TOPS); do echo; echo "synth: $$top"; cat $(BUILD)/synth-$$top.log; \
+	  [ "$$(cat $(BUILD)/synth-$$top.rc 2>/dev/null)" = 0 ] || failed="$$failed $$top"; done; echo; \
+	  if [ -n "$$failed" ]; then echo "synth: failed on$$failed"; exit 1; fi; echo "synth: passed $(SYNTH_TOPS)"
+
+synth-block:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
 	  echo "synth: FLOW_HOME must point to the flow folder of the OpenROAD flow scripts"; exit 1; fi
 	@for file in $(SYNTH_PLATFORM_FILES); do [ -f "$(FLOW_HOME)/platforms/asap7/$$file" ] || \

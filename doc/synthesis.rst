@@ -3,7 +3,8 @@ Synthesis
 
 We synthesize ``lh_isac`` on ASAP7 with the stock OpenROAD flow scripts and
 time the netlist at 307.2 MHz (3.255 ns) at the slow corner. ``make synth``
-runs the default build (``CFAR_EN = 1``, ``MAP_EXPORT_EN = 1``). This run is
+runs its default build (``CFAR_EN = 1``, ``MAP_EXPORT_EN = 1``) together with
+the estimator and the tracker. This run is
 how DR13 (every complex multiply in two stages) and the pipelining of the
 other units are checked before layout. The figures of the default build are
 at the end of this page, after the earlier runs of the build without the
@@ -13,8 +14,13 @@ Running it
 ----------
 
 ``make synth`` needs ``FLOW_HOME`` set to the ``flow`` folder of the OpenROAD
-flow scripts, with the asap7 platform and its fakeram macros. It copies
-``rtl/`` and ``syn/`` into ``build/synth/`` and runs there, in three steps:
+flow scripts, with the asap7 platform and its fakeram macros. It synthesizes
+the three blocks (``lh_isac``, ``lh_aoa`` and ``lh_trk``), up to
+``SYNTH_JOBS`` (default 3) at a time with ``SYNTH_CORES`` (default 2) cores
+each. ``make synth SYNTH_TOP=lh_trk`` runs one block alone, and
+``SYNTH_TOPS`` takes a list. Each block copies ``rtl/`` and ``syn/`` into a
+folder of its own (``build/synth/`` for ``lh_isac``, ``build/synth-lh_aoa/``
+and ``build/synth-lh_trk/`` for the others) and runs there, in three steps:
 
 #. ``syn/memcheck.tcl`` elaborates the design in Yosys, fails if any
    written array over 4,096 bits is left outside the RAM macros, and counts
@@ -23,12 +29,19 @@ flow scripts, with the asap7 platform and its fakeram macros. It copies
 #. ``syn/timing.tcl`` loads the netlist in OpenROAD with the slow-corner
    libraries and writes the timing reports.
 
-The target fails if the flow cannot run or if any setup slack is negative. A
-run takes about 55 minutes and 2 GB, most of it in the ABC speed script,
-which runs on one core. ``make synth ABC_AREA=1`` maps for area instead and
-takes about 25 minutes, but ABC then needs 9 GB. Set ``BUILD`` to run it
-somewhere else, for example ``make synth BUILD=build/try`` runs in
-``build/try/synth/``.
+The output of each block goes to ``build/synth-<top>.log``. The logs are
+printed once every block has ended, with the cell count, the worst setup
+slack and the slack of every unit, and a last line names the blocks that
+failed. The target fails if the flow or the timing run fails on any block, or
+if any setup slack is negative.
+
+A run of ``lh_isac`` takes about 55 minutes and 2 GB, most of it in the ABC
+speed script, which runs on one core. ``make synth ABC_AREA=1`` maps for area
+instead and takes about 25 minutes, but ABC then needs 9 GB. The estimator and
+the tracker took 10 and 14 minutes on one core each on a shared machine, so
+with three jobs the target takes about as long as ``lh_isac`` alone. Set
+``BUILD`` to run it somewhere else, for example ``make synth BUILD=build/try``
+runs in ``build/try/synth/``.
 
 ============================  ==============================================
 File                          Contents
@@ -41,7 +54,8 @@ File                          Contents
 ``syn/timing.tcl``            setup timing of the netlist, grouped by unit
 ============================  ==============================================
 
-The reports are in ``build/synth/reports/asap7/lh_isac/base/``.
+The reports are in ``reports/asap7/<top>/base/`` of the block's folder (for
+example ``build/synth/reports/asap7/lh_isac/base/``).
 
 ===================================  =========================================
 Report                               Contents
