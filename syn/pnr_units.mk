@@ -10,8 +10,8 @@
 PNR_ISAC := lh_axi_mst lh_mapx lh_ctrl lh_ingest
 PNR_ISAC += lh_ctdma/lh_ctdma_rd+lh_ctdma_tile lh_ctdma.u_rd lh_ctdma.u_tile
 PNR_ISAC += lh_refdiv/lh_refdiv_lane lh_refdiv.g_lane[0].u_lane
-PNR_ISAC += lh_cfar/lh_cfar_core lh_cfar.u_core/lh_cfar_fix+lh_cfar_rank
-PNR_ISAC += lh_cfar.u_core.g_fix[0].u_fix lh_cfar.u_core.u_rank
+PNR_ISAC += lh_cfar/lh_cfar_core lh_cfar.u_core/lh_cfar_fix+lh_cfar_rank+lh_cfar_thresh
+PNR_ISAC += lh_cfar.u_core.g_fix[0].u_fix lh_cfar.u_core.u_rank lh_cfar.u_core.u_range_thresh
 PNR_ISAC += lh_doppler/lh_doppler_fft lh_doppler.u_fft/lh_doppler_bf+lh_doppler_twmul
 PNR_ISAC += $(foreach stage,0 1 2 3 4 5 6 7 8,lh_doppler.u_fft.g_stage[$(stage)].u_bf)
 PNR_ISAC += $(foreach stage,0 2 4 6,lh_doppler.u_fft.g_stage[$(stage)].g_mul.u_twmul)
