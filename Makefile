@@ -337,14 +337,18 @@ print-top-%:
 # (syn/split.tcl). For example lh_xform.u_core/lh_fft_rotator+lh_fft_sdf_stage
 # is the transform core without its rotators and delay-feedback stages. Each
 # run copies rtl/ and syn/ to $(PNR_DIR)/<run>, runs the flow there and then
-# syn/pnr_check.py on its reports. PNR_JOBS runs go at once, each on PNR_CORES
-# cores, and the target fails if the flow or the check failed on any run.
+# syn/pnr_check.py on its reports. Up to PNR_JOBS runs go at once through
+# global route, each on PNR_CORES cores, and then detailed route and the final
+# report one at a time on PNR_ROUTE_CORES, because the detailed route of a
+# run with many macros can take 14 GB. The target fails if the flow or the
+# check failed on any run.
 # PNR_STOP=synth stops each run after synthesis and prints its cells. The
 # default list covers every unit of the three blocks (doc/layout.rst).
 PNR_STOP ?= finish
 PNR_DIR ?= $(BUILD)/pnr
-PNR_JOBS ?= 2
-PNR_CORES ?= 4
+PNR_JOBS ?= 3
+PNR_CORES ?= 2
+PNR_ROUTE_CORES ?= 6
 include syn/pnr_units.mk
 LH_UNIT ?= $(PNR_UNITS)
 
@@ -367,10 +371,14 @@ pnr-run:
 	name=$(PNR_NAME); dir=$(PNR_DIR)/$$name; \
 	rm -rf $$dir && mkdir -p $$dir && cp -r rtl syn $$dir/ || { echo "$$spec" >> $(PNR_DIR)/failed; exit 1; }; \
 	echo "pnr: $$spec started, log in $$dir/flow.log"; \
-	if MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$name/syn/config.mk LH_UNIT=$$unit LH_KEEP="$$keep" \
-	    LH_PARAMS="$$params" LH_CUT="$$cut" NUM_CORES=$(PNR_CORES) $(PNR_ARGS_$(PNR_NAME)) \
-	    $(PNR_STOP) > $$dir/flow.log 2>&1; then \
+	flow() { MAKEFLAGS= $(MAKE) --no-print-directory -C $$dir -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath $(PNR_DIR))/$$name/syn/config.mk LH_UNIT=$$unit LH_KEEP="$$keep" \
+	  LH_PARAMS="$$params" LH_CUT="$$cut" $(PNR_ARGS_$(PNR_NAME)) "$$@"; }; \
+	if [ "$(PNR_STOP)" = finish ]; then \
+	  flow NUM_CORES=$(PNR_CORES) grt > $$dir/flow.log 2>&1 && \
+	  ( flock 9 && flow NUM_CORES=$(PNR_ROUTE_CORES) finish >> $$dir/flow.log 2>&1 ) 9> $(PNR_DIR)/route.lock; \
+	else flow NUM_CORES=$(PNR_CORES) $(PNR_STOP) > $$dir/flow.log 2>&1; fi; \
+	if [ $$? = 0 ]; then \
 	  if [ "$(PNR_STOP)" = finish ]; then \
 	    $(PYTHON) syn/pnr_check.py $$dir $$unit "$$spec" > $$dir/check.log 2>&1 || echo "$$spec" >> $(PNR_DIR)/failed; \
 	  else grep -E "cells$$" $$dir/reports/asap7/$$unit/base/synth_stat.txt | head -1 > $$dir/check.log; fi; \
