@@ -37,7 +37,11 @@ PNR_ARGS_lh_xform_lh_fft_core := CORE_UTILIZATION=30
 PNR_ARGS_lh_trk_assoc_lh_trk_gate := CORE_UTILIZATION=30
 PNR_ARGS_lh_trk_update_lh_trk_birth := CORE_UTILIZATION=25
 
-# The ingest unit's 32 bank macros draw its cells together, and at the
-# default density the detailed router left thousands of M2 spacing and
-# short violations (6,165 after its first pass).
-PNR_ARGS_lh_ingest := CORE_UTILIZATION=30 PLACE_DENSITY=0.40
+# The ingest unit's 32 bank macros, 8 um wide with their pins on one long
+# edge, were placed in rows 4 um apart, and the detailed router left
+# thousands of M2 spacing and short violations in those channels (5,010 after
+# its first pass, also at density 0.40). A 6 um halo gives each channel 12 um.
+# The divider's and the corner turn's own logic carry 140 and 111 macros.
+PNR_ARGS_lh_ingest := CORE_UTILIZATION=30 MACRO_PLACE_HALO="6 6"
+PNR_ARGS_lh_refdiv_lh_refdiv_lane := CORE_UTILIZATION=30 MACRO_PLACE_HALO="4 4"
+PNR_ARGS_lh_ctdma_lh_ctdma_rd_lh_ctdma_tile := CORE_UTILIZATION=30 MACRO_PLACE_HALO="6 6"
