@@ -23,5 +23,13 @@ if {$reference ne ""} {
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $io_max -clock clk {*}$reference_option $data_inputs
 set_input_delay -min $io_min -clock clk {*}$reference_option $data_inputs
-set_output_delay -max $io_max -clock clk {*}$reference_option [all_outputs]
-set_output_delay -min $io_min -clock clk {*}$reference_option [all_outputs]
+# A cut instance on a gated clock takes that clock through a port of its own
+# (syn/split.tcl), which carries a clock and no data.
+set data_outputs {}
+foreach port [all_outputs] {
+  if {![string match *__i_clk [get_full_name $port]]} {
+    lappend data_outputs $port
+  }
+}
+set_output_delay -max $io_max -clock clk {*}$reference_option $data_outputs
+set_output_delay -min $io_min -clock clk {*}$reference_option $data_outputs

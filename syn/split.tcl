@@ -34,6 +34,10 @@ if {[info exists ::env(LH_KEEP)] && $::env(LH_KEEP) ne ""} {
 # and its pins become ports of the top, <instance>__<pin>, with the instance
 # name reduced to letters, digits and underscores.
 if {[info exists ::env(LH_CUT)] && $::env(LH_CUT) ne ""} {
+  yosys tee -q -o $list_file select -list "$top/w:i_clk" {%co1:+[i_clk]}
+  set on_main_clock [read_lines $list_file]
+  set main_clock_ports {}
+
   foreach module $::env(LH_CUT) {
     yosys tee -q -o $list_file select -list "$top/t:$module" "$top/t:$module\$*"
     set cells [read_lines $list_file]
@@ -43,13 +47,21 @@ if {[info exists ::env(LH_CUT)] && $::env(LH_CUT) ne ""} {
     yosys cd $top
     foreach cell $cells {
       set name [string range $cell [string length "$top/"] end]
-      yosys rename $name cut_[regsub -all {[^A-Za-z0-9_]+} $name _]
+      set clean cut_[regsub -all {[^A-Za-z0-9_]+} $name _]
+      yosys rename $name $clean
+      if {$cell in $on_main_clock} {
+        lappend main_clock_ports "$top/o:${clean}__i_clk"
+      }
     }
     yosys cd ..
     yosys expose -evert -sep __ "$top/t:$module" "$top/t:$module\$*"
   }
 
-  # The clock input of a cut instance would make the clock drive an output
-  yosys delete -port "$top/o:*__i_clk"
+  # A cut instance on the top's own clock leaves its clock pin behind, which
+  # would only make i_clk drive an output. One on a gated clock keeps it as a
+  # port, so that the clock gate stays in the run.
+  foreach port $main_clock_ports {
+    yosys delete -port $port
+  }
   yosys hierarchy -top $top
 }
