@@ -229,7 +229,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC, the estimator and the tracker) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing at the slow corner of the default build, the estimator and the tracker, three at a time, each log printed when all have ended (`SYNTH_TOP=lh_aoa` for one block), by hand (about an hour) |
-| `make pnr` | layout of the units within 40,000 cells, or of any module of any block with its parameters (`LH_UNIT="<module>[:P=V,...] ..."`), then `syn/pnr_check.py` on the flow's reports, by hand (9 minutes to nearly three hours a unit so far) |
+| `make pnr` | layout of every unit of the three blocks in runs within 40,000 cells, a larger unit as its own logic with its large children cut out plus one run of each distinct child (the list in `syn/pnr_units.mk`, or `LH_UNIT="<unit>[.<instance path>][:P=V,...][/<child>+...] ..."`), `PNR_JOBS` runs at a time, each checked by `syn/pnr_check.py`, by hand (9 minutes to nearly three hours a run so far) |
 | `make chain-trk` | the chain test of Lhotse-ISAC feeding the tracker on moving targets, outside CI (about 8 CPU-minutes with the build) |
 | `make chain-aoa` | the chain test of four Lhotse-ISAC blocks feeding the estimator, outside CI (about 22 CPU-minutes, nearly all of it the build) |
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and one top-level test on the netlist in Verilator (`GATE_TOP=lh_aoa` or `lh_trk` for the other blocks), by hand |
