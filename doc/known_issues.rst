@@ -7,25 +7,33 @@ weakness found by review, with its reason.
 Not yet run or not met
 ----------------------
 
-* ``make pnr`` lays out the block unit by unit, within 40,000 cells after
-  synthesis. ``lh_axi_mst``, ``lh_mapx`` (with the channel map) and
-  ``lh_ctrl`` (on the current RTL) pass every check (doc/layout.rst). The
-  five larger units (``lh_ctdma`` 56,744 cells, ``lh_refdiv`` 87,945,
-  ``lh_cfar`` 113,148, ``lh_doppler`` 148,709, ``lh_xform`` 193,944, ``make
-  synth SYNTH_KEEP_UNITS=1``) are laid out one module further down, with
-  ``LH_UNIT=<module>:<parameters>``. Of these the
-  divider lane ``lh_refdiv_lane`` (19,098 cells) passes. The delay-feedback
-  stage ``lh_fft_sdf_stage`` of delay 128 (6,527 cells) routes clean and
-  meets setup (+1,709.8 ps) but missed hold by 1.57 ps at BC on 17 endpoints
-  in its first attempt. With the flow's 10 ps hold margin its second attempt
-  passes every check (+3.92 ps hold at BC). The rotator ``lh_fft_rotator`` of a
-  256-point span (34,857 cells) passes every check, and the other modules
-  have not been sized or laid out. The second layout of ``lh_ingest``
-  (24,115 cells) was stopped in detailed route, in the first iteration at
-  80% with 3,052 violations left, after 95 minutes of detailed route at up
-  to 12.6 GB on a machine shared with the test suite, so ``lh_ingest`` has
-  no layout figure after two attempts. The clock gates are therefore not
-  yet checked in layout.
+* ``make pnr`` does not pass yet. Its list (``syn/pnr_units.mk``) covers
+  every unit of the three blocks in 59 runs (doc/layout.rst). Of the runs made
+  on the current settings, ``lh_ingest``, ``lh_aoa_peak``,
+  ``lh_trk_assoc/lh_trk_gate``, ``lh_cfar/lh_cfar_core`` and the detector's
+  fixed-point converter pass every check. ``lh_trk_update/lh_trk_birth``
+  misses hold at BC by 0.16 ps on two endpoints in its first attempt
+  (+1,172.03 ps setup, no DRC violation). Thirteen runs passed in earlier
+  layouts on the platform's 2 um macro regions and were not run again, the
+  estimator's fetch unit passed with rows at 3 um, and the other 39 runs have
+  not been laid out on the current settings. The detector's own logic was
+  laid out before its clock gate was kept in the run.
+* The detector core's own logic has 73,430 cells after synthesis with its
+  rank and threshold units cut out (less its 14 converters of 727 cells),
+  over the 40,000 of every other run, because its window sums are written in
+  the core itself. It has not been laid out.
+* A path that crosses a cut between two runs is timed as two port paths,
+  each against a port delay of 651 ps, and ``syn/pnr_check.py`` checks each
+  run alone. The two halves fit in one period only if their setup slacks add
+  up to at least 1,953 ps, which no check adds up, and the clock skew between
+  two runs is not modelled.
+* The top of each block is laid out in no run. With its units cut out it is
+  the wiring between them plus a few gates (9 logic gates in ``lh_isac``),
+  and in the estimator and the tracker the top also holds the clock gate,
+  which is therefore not checked in layout.
+* A detailed route of ``lh_ingest`` takes about 15 GB, and two of the larger
+  runs routing at once were stopped by the machine's memory limit. ``make
+  pnr`` therefore routes one run at a time.
 * The final report of the flow gives the worst hold path over both corners
   together, so the hold figure is an exact fast-corner figure only where that
   path is at the fast corner.
@@ -41,18 +49,6 @@ Not yet run or not met
 * The estimator's tests do not offer an AXI response in the first cycle after
   reset, because the memory model is reset with the block and drops every
   burst. An APB access in that cycle is tested (``aoa_reset``).
-* The estimator (154,710 cells after synthesis) is laid out unit by unit,
-  and its beamformer (about 92,000 cells) as its two ``lh_aoa_dot``
-  instances (30,376 and 33,591 cells). ``lh_aoa_snap``, ``lh_aoa_ctrl`` and
-  ``lh_aoa_wr`` pass every check.
-  The layout of
-  ``lh_aoa_peak`` (21,670 cells) was stopped in the first iteration of
-  detailed route, at 20% with no violation, after 135 minutes on a machine
-  shared with the test suite. Its timing after global route was +1,380.6 ps
-  setup at WC and +10.2 ps hold at BC. ``lh_aoa_fetch`` and both
-  ``lh_aoa_dot`` instances have not been laid out,
-  and the rest of the beamformer (the azimuth buffer, its read multiplexers
-  and the control) has no layout of its own.
 * The estimator's specification does not say whether a register read returns
   the state of its setup cycle or of its access cycle. A ``JOBS_DONE`` read
   whose access cycle follows the job's end returns the old count, while a

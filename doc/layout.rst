@@ -64,9 +64,12 @@ Running it
 ``FLOW_HOME`` must point to the ``flow`` folder of the OpenROAD flow
 scripts. Plain ``make pnr`` runs every entry of ``syn/pnr_units.mk`` (the
 tables under Units), and ``LH_UNIT`` runs a chosen list instead (``make pnr
-LH_UNIT="lh_axi_mst lh_refdiv.g_lane[0].u_lane"``). Runs go ``PNR_JOBS`` at
-a time (default 2), each on ``PNR_CORES`` cores (default 4), in
-``$(BUILD)/pnr/<run name>`` with their own copy of ``rtl/`` and ``syn/``
+LH_UNIT="lh_axi_mst lh_refdiv.g_lane[0].u_lane"``). Up to ``PNR_JOBS`` runs
+(default 3) go through global route at once, each on ``PNR_CORES`` cores
+(default 2), and then through detailed route and the final report one at a
+time on ``PNR_ROUTE_CORES`` (default 6), because one detailed route can take
+15 GB. Each run works in
+``$(BUILD)/pnr/<run name>`` with its own copy of ``rtl/`` and ``syn/``
 and the flow's output in ``flow.log``. The run name is the entry with every
 stretch of characters other than letters and digits turned into one
 underscore (``lh_refdiv_g_lane_0_u_lane``). ``PNR_STOP=synth`` stops every
@@ -133,8 +136,13 @@ Run                                                  Setting                   R
 ``lh_xform/lh_fft_core``                             ``CORE_UTILIZATION=30``   die edge for the ports of the cut
 ``lh_trk_assoc/lh_trk_gate``                         ``CORE_UTILIZATION=30``   die edge for the ports of the cut
 ``lh_trk_update/lh_trk_birth``                       ``CORE_UTILIZATION=25``   die edge for the ports of the cut
-``lh_ingest``                                        ``CORE_UTILIZATION=30``,  cells crowd its 32 bank macros, and detailed route
-                                                     ``PLACE_DENSITY=0.40``    left thousands of M2 violations at the defaults
+``lh_ingest``                                        ``CORE_UTILIZATION=30``,  its 32 bank macros, 8 um wide with their pins on
+                                                     ``MACRO_PLACE_HALO=6 6``  one long edge, sat 4 um apart, and detailed route
+                                                                               left 5,010 M2 violations in those channels
+``lh_refdiv/lh_refdiv_lane``                         ``CORE_UTILIZATION=30``,  140 macros in its own logic
+                                                     ``MACRO_PLACE_HALO=4 4``
+``lh_ctdma/lh_ctdma_rd+lh_ctdma_tile``               ``CORE_UTILIZATION=30``,  111 macros in its own logic
+                                                     ``MACRO_PLACE_HALO=6 6``
 ``lh_trk_fetch``                                     ``CORE_UTILIZATION=20``   its 14 macros of 512x8 and their halos leave the
                                                                                macro placer no tiling at 40% (MPL-0003)
 ``lh_trk_predict``                                   ``MACRO_PLACE_HALO=4 4``  at 2 um a strip of rows between two macro grid
@@ -189,58 +197,61 @@ Lhotse-ISAC
 their own. The corner turn is cut at its reader and its tile unit (with the
 reader alone cut out it has 42,621 cells), and the divider at its lanes.
 The detector is cut at its core, and the core (96,990 cells) again at its
-fixed-point converters and its rank unit. The Doppler engine is cut at its
+fixed-point converters, its rank unit and its two threshold units. Its own
+logic is then still over the limit (73,430 cells with the rank and thresholds
+cut), because the window sums are written in the core itself. The Doppler engine is cut at its
 FFT, and the FFT (119,536 cells) again at its nine butterfly stages and four
 twiddle multipliers, which all differ in delay or width. ``lh_xform`` is cut
 at its transform core, and the core again at its four rotators and eight
 delay-feedback stages (with the rotators alone cut out it has 66,563 cells).
 
-===================================================  =======  ========================
-Run                                                  Cells    Layout
-===================================================  =======  ========================
-``lh_axi_mst``                                       PENDING  PENDING
-``lh_mapx``                                          PENDING  PENDING
-``lh_ctrl``                                          PENDING  PENDING
-``lh_ingest``                                        PENDING  PENDING
-``lh_ctdma/lh_ctdma_rd+lh_ctdma_tile``               PENDING  PENDING
-``lh_ctdma.u_rd``                                     15,803  PENDING
-``lh_ctdma.u_tile``                                   26,576  PENDING
-``lh_refdiv/lh_refdiv_lane``                          19,027  PENDING
-``lh_refdiv.g_lane[0].u_lane``                       PENDING  PENDING
-``lh_cfar/lh_cfar_core``                              17,120  PENDING
-``lh_cfar.u_core/lh_cfar_fix+lh_cfar_rank``          PENDING  PENDING
-``lh_cfar.u_core.g_fix[0].u_fix``                    PENDING  PENDING
-``lh_cfar.u_core.u_rank``                             14,756  PENDING
-``lh_doppler/lh_doppler_fft``                         30,894  PENDING
-``lh_doppler.u_fft/lh_doppler_bf+lh_doppler_twmul``  PENDING  PENDING
-``lh_doppler.u_fft.g_stage[0].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[1].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[2].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[3].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[4].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[5].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[6].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[7].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[8].u_bf``                 PENDING  PENDING
-``lh_doppler.u_fft.g_stage[0].g_mul.u_twmul``        PENDING  PENDING
-``lh_doppler.u_fft.g_stage[2].g_mul.u_twmul``        PENDING  PENDING
-``lh_doppler.u_fft.g_stage[4].g_mul.u_twmul``        PENDING  PENDING
-``lh_doppler.u_fft.g_stage[6].g_mul.u_twmul``        PENDING  PENDING
-``lh_xform/lh_fft_core``                               2,689  PENDING
-``lh_xform.u_core/lh_fft_rotator+lh_fft_sdf_stage``    6,483  PENDING
-``lh_xform.u_core.u_rotate_lanes``                    29,840  PENDING
-``lh_xform.u_core.g_pair[0].g_rotate.u_rotate``      PENDING  PENDING
-``lh_xform.u_core.g_pair[1].g_rotate.u_rotate``      PENDING  PENDING
-``lh_xform.u_core.g_pair[2].g_rotate.u_rotate``      PENDING  PENDING
-``lh_xform.u_core.g_pair[0].u_first``                PENDING  PENDING
-``lh_xform.u_core.g_pair[0].u_second``               PENDING  PENDING
-``lh_xform.u_core.g_pair[1].u_first``                PENDING  PENDING
-``lh_xform.u_core.g_pair[1].u_second``               PENDING  PENDING
-``lh_xform.u_core.g_pair[2].u_first``                PENDING  PENDING
-``lh_xform.u_core.g_pair[2].u_second``               PENDING  PENDING
-``lh_xform.u_core.g_pair[3].u_first``                PENDING  PENDING
-``lh_xform.u_core.g_pair[3].u_second``               PENDING  PENDING
-===================================================  =======  ========================
+==========================================================  ============  ========================
+Run                                                         Cells         Layout
+==========================================================  ============  ========================
+``lh_axi_mst``                                              not measured  passed on earlier grid
+``lh_mapx``                                                 not measured  passed on earlier grid
+``lh_ctrl``                                                 not measured  passed on earlier grid
+``lh_ingest``                                                     24,743  passed
+``lh_ctdma/lh_ctdma_rd+lh_ctdma_tile``                            16,574  not run
+``lh_ctdma.u_rd``                                                 15,803  not run
+``lh_ctdma.u_tile``                                               26,576  not run
+``lh_refdiv/lh_refdiv_lane``                                      19,027  not run
+``lh_refdiv.g_lane[0].u_lane``                              not measured  passed on earlier grid
+``lh_cfar/lh_cfar_core``                                          17,120  passed, without its gate
+``lh_cfar.u_core/lh_cfar_fix+lh_cfar_rank+lh_cfar_thresh``  not measured  not run
+``lh_cfar.u_core.g_fix[0].u_fix``                                    727  passed
+``lh_cfar.u_core.u_rank``                                         14,756  not run
+``lh_cfar.u_core.u_range_thresh``                           not measured  not run
+``lh_doppler/lh_doppler_fft``                                     30,894  not run
+``lh_doppler.u_fft/lh_doppler_bf+lh_doppler_twmul``                1,049  not run
+``lh_doppler.u_fft.g_stage[0].u_bf``                               1,649  not run
+``lh_doppler.u_fft.g_stage[1].u_bf``                        not measured  not run
+``lh_doppler.u_fft.g_stage[2].u_bf``                        not measured  not run
+``lh_doppler.u_fft.g_stage[3].u_bf``                        not measured  not run
+``lh_doppler.u_fft.g_stage[4].u_bf``                        not measured  not run
+``lh_doppler.u_fft.g_stage[5].u_bf``                        not measured  not run
+``lh_doppler.u_fft.g_stage[6].u_bf``                        not measured  not run
+``lh_doppler.u_fft.g_stage[7].u_bf``                        not measured  not run
+``lh_doppler.u_fft.g_stage[8].u_bf``                               2,110  not run
+``lh_doppler.u_fft.g_stage[0].g_mul.u_twmul``                     12,457  not run
+``lh_doppler.u_fft.g_stage[2].g_mul.u_twmul``               not measured  not run
+``lh_doppler.u_fft.g_stage[4].g_mul.u_twmul``               not measured  not run
+``lh_doppler.u_fft.g_stage[6].g_mul.u_twmul``               not measured  not run
+``lh_xform/lh_fft_core``                                           2,689  not run
+``lh_xform.u_core/lh_fft_rotator+lh_fft_sdf_stage``                6,483  not run
+``lh_xform.u_core.u_rotate_lanes``                                29,840  not run
+``lh_xform.u_core.g_pair[0].g_rotate.u_rotate``             not measured  passed on earlier grid
+``lh_xform.u_core.g_pair[1].g_rotate.u_rotate``             not measured  not run
+``lh_xform.u_core.g_pair[2].g_rotate.u_rotate``             not measured  not run
+``lh_xform.u_core.g_pair[0].u_first``                       not measured  passed on earlier grid
+``lh_xform.u_core.g_pair[0].u_second``                      not measured  not run
+``lh_xform.u_core.g_pair[1].u_first``                       not measured  not run
+``lh_xform.u_core.g_pair[1].u_second``                      not measured  not run
+``lh_xform.u_core.g_pair[2].u_first``                       not measured  not run
+``lh_xform.u_core.g_pair[2].u_second``                      not measured  not run
+``lh_xform.u_core.g_pair[3].u_first``                       not measured  not run
+``lh_xform.u_core.g_pair[3].u_second``                      not measured  not run
+==========================================================  ============  ========================
 
 Estimator
 ~~~~~~~~~
@@ -250,18 +261,18 @@ is laid out as its own logic (the azimuth buffer, its read multiplexers and
 the control) with its two ``lh_aoa_dot`` stages cut out. The azimuth and
 elevation stages differ in width and are two runs.
 
-==========================  =======  ========================
-Run                         Cells    Layout
-==========================  =======  ========================
-``lh_aoa_ctrl``             PENDING  PENDING
-``lh_aoa_fetch``             18,767  PENDING
-``lh_aoa_snap``             PENDING  PENDING
-``lh_aoa_peak``             PENDING  PENDING
-``lh_aoa_wr``               PENDING  PENDING
-``lh_aoa_beam/lh_aoa_dot``   32,575  PENDING
-``lh_aoa_beam.u_az_dot``    PENDING  PENDING
-``lh_aoa_beam.u_el_dot``    PENDING  PENDING
-==========================  =======  ========================
+==========================  ============  ======================
+Run                         Cells         Layout
+==========================  ============  ======================
+``lh_aoa_ctrl``             not measured  passed on earlier grid
+``lh_aoa_fetch``                  18,767  passed on earlier rows
+``lh_aoa_snap``             not measured  passed on earlier grid
+``lh_aoa_peak``                   22,094  passed
+``lh_aoa_wr``               not measured  passed on earlier grid
+``lh_aoa_beam/lh_aoa_dot``        32,575  not run
+``lh_aoa_beam.u_az_dot``    not measured  not run
+``lh_aoa_beam.u_el_dot``    not measured  not run
+==========================  ============  ======================
 
 Tracker
 ~~~~~~~
@@ -271,20 +282,53 @@ runs of their own. The association unit is cut at its two gates and the
 update unit at its birth unit. The Kalman filter of the update unit stays
 in its cut top.
 
-=================================  =======  ========================
-Run                                Cells    Layout
-=================================  =======  ========================
-``lh_trk_ctrl``                    PENDING  PENDING
-``lh_trk_fetch``                   PENDING  PENDING
-``lh_trk_predict``                 PENDING  PENDING
-``lh_trk_wr``                      PENDING  PENDING
-``lh_trk_assoc/lh_trk_gate``        25,989  PENDING
-``lh_trk_assoc.g_lane[0].u_gate``   26,286  PENDING
-``lh_trk_update/lh_trk_birth``      29,963  PENDING
-``lh_trk_update.u_birth``           28,197  PENDING
-=================================  =======  ========================
+=================================  ============  ======================
+Run                                Cells         Layout
+=================================  ============  ======================
+``lh_trk_ctrl``                    not measured  passed on earlier grid
+``lh_trk_fetch``                   not measured  passed on earlier grid
+``lh_trk_predict``                 not measured  passed on earlier grid
+``lh_trk_wr``                      not measured  passed on earlier grid
+``lh_trk_assoc/lh_trk_gate``             25,989  passed
+``lh_trk_assoc.g_lane[0].u_gate``        26,286  not run
+``lh_trk_update/lh_trk_birth``           29,963  failed, hold -0.16 ps
+``lh_trk_update.u_birth``                28,197  not run
+=================================  ============  ======================
 
 Results
 -------
 
-PENDING results.
+Every figure below was printed by ``syn/pnr_check.py`` after a run of
+``make pnr`` with the run as ``LH_UNIT`` (or the same flow calls one at a
+time). Setup slack is the worst over both corners and was at WC, hold slack
+is the worst over both corners with its corner. Run time is the sum of the
+flow's steps on a machine shared with other runs, and peak memory is that of
+the largest step.
+
+==============================  =======  =======  ==========  ===========  =====  ==========  ======
+Run                             Cells    After    Setup (ps)  Hold (ps)    DRC    Time, GB    Check
+==============================  =======  =======  ==========  ===========  =====  ==========  ======
+``lh_ingest``                   24,743   37,534   +1,037.10   +22.46 BC    0      70.7, 18.8  passed
+``lh_aoa_peak``                 22,094   23,189   +1,324.35   +14.78 WC    0      49.4, 8.5   passed
+``lh_trk_assoc/lh_trk_gate``    25,989   29,324   +1,377.26   +20.77 BC    0      78.3, 12.7  passed
+``lh_trk_update/lh_trk_birth``  29,963   34,207   +1,172.03   -0.16 BC     0      77.7, 12.9  failed
+``lh_cfar/lh_cfar_core``        17,120   18,580   +1,340.62   +8.92 WC     0      36.3, 7.0   passed
+``lh_cfar.u_core.g_fix[0]...``  727      848      +1,176.43   +81.55 BC    0      5.1, 0.9    passed
+``lh_aoa_fetch``                18,767   19,719   +1,726.15   +30.59 BC    0      68.0, 6.3   passed
+==============================  =======  =======  ==========  ===========  =====  ==========  ======
+
+The ingest unit, whose plain ``make pnr`` stopped at the supply check after
+the grid (PSM-0069), passes with rows at 2 um, the 1 um macro regions and its
+wider macro halo. Its detailed route took 15 GB at four threads and 18.8 GB
+in all, so it must not route beside another large run. The tracker's update
+unit misses hold at BC by 0.16 ps on two endpoints after detailed route, in
+its first attempt. The detector's own logic was laid out before a cut
+instance on a gated clock kept its clock pin, so its clock gate was left out
+of that run. The estimator's fetch unit was laid out with rows at 3 um and
+the platform's 2 um macro regions, before the settings above.
+
+The runs marked "passed on earlier grid" passed every check in earlier
+layouts, with the platform's macro regions of 2 um and without the minimum
+row width, and were not run again on the current RTL and settings. Every other run of
+the list has not been run on the current settings, and the runs marked "not
+measured" have not been synthesized on their own either.

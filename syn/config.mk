@@ -64,7 +64,7 @@ LH_RAM_MACROS += fakeram7_64x28 fakeram_32x46
 LH_RAM_MACROS += fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS  = $(foreach macro,$(LH_RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS  = $(foreach macro,$(LH_RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# The grid drops its core straps within 2 um of a macro. In the prediction
+# The macro placer keeps 2 um around every macro. In the prediction
 # unit the macro placer left strips of rows between such regions that the
 # grid could not supply (PDN-0179), so there the placer keeps 4 um.
 LH_WIDE_HALO_UNITS = lh_trk_predict

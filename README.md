@@ -199,7 +199,7 @@ Closure figures of the tracker:
 | --- | --- | --- | --- |
 | Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +781.5 ps (the abort path from APB into the writer), ICG enable +2,511.1 ps, 182,643 cells, 57 RAM macros | `make synth SYNTH_TOP=lh_trk` |
 | Proofs: job queue, one measurement per track and one track per measurement, table written only in the commit, distinct live IDs, fetch and writer progress bounds | every proof passes and its cover run reaches its target | 6 of 6 unbounded, 6 of 6 covers reached | `make formal` |
-| Layout of the units within 40,000 cells | every net routed, no DRC violation, no negative setup or hold slack at either corner | `lh_trk_fetch` passes on the grid of `syn/pdn.tcl`, `lh_trk_wr` and `lh_trk_predict` on the release RTL (the latter in its second attempt) and `lh_trk_ctrl` on the platform's grid | `make pnr LH_UNIT=<unit>` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at either corner | see the layout results below | `make pnr` |
 
 The tracker is above 40,000 cells, so it is laid out unit by unit.
 
@@ -229,18 +229,17 @@ prints the CPU time of its builds and runs, the largest first.
 | `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC, the estimator and the tracker) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing at the slow corner of the default build, the estimator and the tracker, three at a time, each log printed when all have ended (`SYNTH_TOP=lh_aoa` for one block), by hand (about an hour) |
-| `make pnr` | layout of every unit of the three blocks in runs within 40,000 cells, a larger unit as its own logic with its large children cut out plus one run of each distinct child (the list in `syn/pnr_units.mk`, or `LH_UNIT="<unit>[.<instance path>][:P=V,...][/<child>+...] ..."`), `PNR_JOBS` runs at a time, each checked by `syn/pnr_check.py`, by hand (9 minutes to nearly three hours a run so far) |
+| `make pnr` | layout of every unit of the three blocks in runs within 40,000 cells, a larger unit as its own logic with its large children cut out plus one run of each distinct child (the list in `syn/pnr_units.mk`, or `LH_UNIT="<unit>[.<instance path>][:P=V,...][/<child>+...] ..."`), `PNR_JOBS` runs at a time up to global route and one at a time through detailed route, each checked by `syn/pnr_check.py`, by hand (9 minutes to nearly three hours a run so far) |
 | `make chain-trk` | the chain test of Lhotse-ISAC feeding the tracker on moving targets, outside CI (about 8 CPU-minutes with the build) |
 | `make chain-aoa` | the chain test of four Lhotse-ISAC blocks feeding the estimator, outside CI (about 22 CPU-minutes, nearly all of it the build) |
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and one top-level test on the netlist in Verilator (`GATE_TOP=lh_aoa` or `lh_trk` for the other blocks), by hand |
 
 The three shipped builds are the default (detector and map export), `CFAR_EN = 0`
-and `MAP_EXPORT_EN = 0`. The default build has 662,575 cells after
-synthesis, so `make pnr` lays it out unit by unit, by default the units
-within 40,000 cells (`lh_axi_mst`, `lh_mapx`, `lh_ctrl`, `lh_ingest`). The
-larger units have no size parameters of their own and are laid out one
-module further down, and the estimator (154,710 cells) unit by unit in the
-same way (see `doc/layout.rst` and the known issues).
+and `MAP_EXPORT_EN = 0`. Every block is well over 40,000 cells after
+synthesis, so `make pnr` lays them out unit by unit: a unit within 40,000
+cells is one run, and a larger one is laid out as its own logic with its
+large children cut out, plus one run of each distinct child taken from inside
+it (`doc/layout.rst`).
 
 ## Measured results
 
@@ -307,8 +306,9 @@ Sign-off figures:
 | Cover points of the tracker's test plan | every point hit | 63 of 63 | `make coverage` |
 | Proofs and cover runs | every proof passes, depth stated if bounded, every cover reached | 31 of 31: 23 proofs, all unbounded (k-induction or pdr), 6 of them the estimator's and 6 the tracker's, and 8 cover runs | `make formal` |
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
-| Setup slack at 307.2 MHz, slow corner, before placement | no negative slack | +1,168.9 ps, ICG enable +2,510.4 ps, 662,575 cells, 399 RAM macros, units kept | `make synth SYNTH_KEEP_UNITS=1` |
-| Layout of every unit or module within 40,000 cells, all three blocks | every net routed, no DRC violation, no negative setup or hold slack at either corner | 23 of 24 finished runs pass, among them `lh_ctrl` on the RTL with the run enable held in the flush cycle, `lh_trk_wr`, `lh_trk_predict`, `lh_aoa_ctrl` and `lh_aoa_wr` on the release RTL, `lh_trk_fetch`, `lh_mapx` and `lh_fft_sdf_stage` of delay 128 on the grid of `syn/pdn.tcl`, `lh_aoa_snap` on the release RTL, `lh_fft_rotator`, the map export on macros and the second attempt of `lh_fft_sdf_stage` of delay 128, whose first missed hold by 1.57 ps at BC; `lh_ingest` and `lh_aoa_peak` stopped in detailed route, the first run of `lh_trk_fetch` in macro placement, two runs of `lh_trk_predict` and one of `lh_fft_sdf_stage` in the power-grid checks, and one of `lh_fft_sdf_stage` in macro placement (see the layout table below and the known issues) | `make pnr LH_UNIT=<module>` |
+| Setup slack at 307.2 MHz, slow corner, before placement, all three blocks | no negative slack | Lhotse-ISAC +1,092.8 ps (649,907 cells), the estimator +1,389.5 ps (154,710), the tracker +781.5 ps (182,643) | `make synth` |
+| Setup slack of Lhotse-ISAC with its units kept | no negative slack | +1,168.9 ps, ICG enable +2,510.4 ps, 662,575 cells, 399 RAM macros | `make synth SYNTH_TOP=lh_isac SYNTH_KEEP_UNITS=1` |
+| Layout of every unit of the three blocks, 59 runs | every net routed, no DRC violation, no negative setup or hold slack at either corner | not passed: 5 runs pass on the current settings (among them `lh_ingest`), `lh_trk_update/lh_trk_birth` misses hold by 0.16 ps at BC, 13 runs passed on the earlier grid and were not run again, the estimator's fetch unit passed on earlier rows, 39 not yet laid out (see the layout results and the known issues) | `make pnr` |
 | Netlist from X through reset | every control output known | pass on the netlist of the current RTL, 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
@@ -343,46 +343,17 @@ release RTL.
 
 ### Layout
 
-Each row is one run of `make pnr LH_UNIT=<module>`, checked by
-`syn/pnr_check.py`. Setup slack is at WC, and hold slack is the worst over
-both corners, with its corner. Run time is the sum of the flow's steps on a
-machine shared with other jobs.
+Runs of `make pnr` on the current settings, each checked by
+`syn/pnr_check.py`. Setup slack is at WC, hold slack the worst over both
+corners with its corner. The full list of runs and the earlier layouts are
+in `doc/layout.rst`.
 
-| Module | Cells after synthesis | Setup slack | Hold slack | Router DRC | Run time, peak memory | Result |
+| Run | Cells after synthesis | Setup slack | Hold slack | Router DRC | Run time, peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- |
-| `lh_axi_mst` | 3,357 | +1,629.95 ps | +5.28 ps (WC) | 0 | 41.1 min, 2.46 GB | pass |
-| `lh_mapx` (before the channel map) | 5,908 | +1,800.60 ps | +0.40 ps (BC) | 0 | 48.4 min, 4.31 GB | pass |
-| `lh_mapx` with the channel map, reorder buffers on register-file macros | 10,562 | +1,802.53 ps | +6.52 ps (BC) | 0 | 17.9 min, 5.89 GB | pass |
-| `lh_mapx` with the channel map, with the macro straps of `syn/pdn.tcl` | 10,562 | +1,805.53 ps | +7.21 ps (BC) | 0 | 20.5 min, 7.01 GB | pass |
-| `lh_ctrl` | 19,476 | +1,229.35 ps | +34.30 ps (BC) | 0 | 93.6 min, 6.91 GB | pass |
-| `lh_ctrl`, release RTL | 21,712 | +1,294.15 ps | +38.31 ps (BC) | 0 | 39.8 min, 8.58 GB | pass |
-| `lh_ctrl`, frame start at the port | 22,210 | +1,374.77 ps | +39.12 ps (BC) | 0 | 17.7 min, 9.21 GB | pass |
-| `lh_ctrl`, enable held in the flush cycle | 21,866 | +1,361.58 ps | +36.15 ps (BC) | 0 | 21.1 min, 8.36 GB | pass |
-| `lh_ingest` | 24,115 | | | | stopped twice in detailed route | no figure |
-| `lh_refdiv_lane` | 19,098 | +1,653.68 ps | +5.57 ps (WC) | 0 | 31.4 min, 6.34 GB | pass |
-| `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0` | 6,527 | +1,709.80 ps | -1.57 ps (BC), 17 endpoints | 0 | 76.8 min, 4.03 GB | hold missed (first attempt) |
-| `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0`, second attempt with the 10 ps hold margin | 6,527 | +1,711.71 ps | +3.92 ps (BC) | 0 | 52.7 min, 3.12 GB | pass |
-| `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0`, grid of `syn/pdn.tcl` | 6,527 | | | | stopped at the supply check after the grid | a row segment between two macros without vias (PSM-0069) |
-| `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0`, grid of `syn/pdn.tcl`, 4 um macro halo | 6,527 | | | | stopped in macro placement | macros and halos do not fit at 40% (MPL-0065) |
-| `lh_fft_sdf_stage:DELAY=128,TRIVIAL=0`, grid of `syn/pdn.tcl`, 4 um macro halo, 30% utilization | 6,527 | +1,643.68 ps | +9.38 ps (BC) | 0 | 9.1 min, 5.19 GB | pass |
-| `lh_fft_rotator:SPAN=256,SPATIAL=0` | 34,857 | +1,212.12 ps | +13.15 ps (WC) | 0 | 85.9 min, 10.41 GB | pass |
-| `lh_aoa_snap` | 17,786 | +1,703.85 ps | +25.35 ps (BC) | 0 | 163.3 min, 6.29 GB | pass |
-| `lh_aoa_snap`, release RTL | 17,580 | +1,657.95 ps | +24.94 ps (BC) | 0 | 21.8 min, 7.28 GB | pass |
-| `lh_aoa_ctrl`, release RTL | 11,375 | +1,440.85 ps | +32.96 ps (BC) | 0 | 15.6 min, 6.05 GB | pass |
-| `lh_aoa_wr`, release RTL | 13,814 | +1,347.71 ps | +32.16 ps (BC) | 0 | 14.6 min, 6.36 GB | pass |
-| `lh_aoa_peak` | 21,670 | +1,380.62 ps after global route | +10.20 ps (BC) after global route | | stopped in detailed route after 135 min | no figure |
-| `lh_trk_fetch`, at 20% utilization | 3,745 | +1,692.23 ps | +16.63 ps (BC) | 0 | 14.6 min, 4.34 GB | pass |
-| `lh_trk_fetch`, at 20% utilization, with the macro straps of `syn/pdn.tcl` | 3,745 | +1,694.22 ps | +18.72 ps (BC) | 0 | 20.6 min, 4.22 GB | pass |
-| `lh_trk_ctrl`, before `ABORT` moved to its setup cycle | 6,295 | +1,468.38 ps | +27.37 ps (BC) | 0 | 12.0 min, 3.45 GB | pass |
-| `lh_trk_ctrl`, with `ABORT` in its setup cycle | 6,294 | +1,401.13 ps | +25.54 ps (BC) | 0 | 8.8 min, 3.43 GB | pass |
-| `lh_trk_wr` | 13,618 | +1,571.27 ps | +31.21 ps (BC) | 0 | 19.1 min, 5.41 GB | pass |
-| `lh_trk_wr`, release RTL | 15,724 | +1,473.39 ps | +26.53 ps (BC) | 0 | 22.5 min, 6.44 GB | pass |
-| `lh_trk_predict`, before the wider covariance, on the platform's grid | 22,603 | | | 0 after detailed route | 28.3 min to the final report | stopped at the power-grid check (one 64x20 macro unconnected) |
-| `lh_trk_predict`, release RTL | 29,680 | | | | stopped in the grid step | two macro halos 1.1 um apart (PDN-0179) |
-| `lh_trk_predict`, release RTL, macros placed with a 4 um halo | 29,680 | +628.76 ps | +10.52 ps (BC) | 0 | 29.5 min, 12.13 GB | pass |
-
-The other modules of the five large Lhotse-ISAC units and the other units of
-the estimator (`lh_aoa_fetch` and both
-`lh_aoa_dot` instances) have not been laid out, nor have the modules of the
-tracker's association and update units (`lh_trk_gate`, `lh_trk_birth` and
-`lh_trk_kalman`).
+| `lh_ingest` | 24,743 | +1,037.10 ps | +22.46 ps (BC) | 0 | 70.7 min, 18.8 GB | pass |
+| `lh_aoa_peak` | 22,094 | +1,324.35 ps | +14.78 ps (WC) | 0 | 49.4 min, 8.5 GB | pass |
+| `lh_trk_assoc/lh_trk_gate` | 25,989 | +1,377.26 ps | +20.77 ps (BC) | 0 | 78.3 min, 12.7 GB | pass |
+| `lh_trk_update/lh_trk_birth` | 29,963 | +1,172.03 ps | -0.16 ps (BC), 2 endpoints | 0 | 77.7 min, 12.9 GB | hold missed |
+| `lh_cfar/lh_cfar_core`, before its clock gate was kept in the run | 17,120 | +1,340.62 ps | +8.92 ps (WC) | 0 | 36.3 min, 7.0 GB | pass |
+| `lh_cfar.u_core.g_fix[0].u_fix` | 727 | +1,176.43 ps | +81.55 ps (BC) | 0 | 5.1 min, 0.9 GB | pass |
+| `lh_aoa_fetch`, rows at 3 um and 2 um macro regions | 18,767 | +1,726.15 ps | +30.59 ps (BC) | 0 | 68.0 min, 6.3 GB | pass |
