@@ -17,7 +17,11 @@ Not yet run or not met
   layouts on the platform's 2 um macro regions and were not run again, the
   estimator's fetch unit passed with rows at 3 um, and the other 39 runs have
   not been laid out on the current settings. The detector's own logic was
-  laid out before its clock gate was kept in the run.
+  laid out before its clock gate was kept in the run. The beamformer's own
+  logic (``lh_aoa_beam/lh_aoa_dot``, 32,575 cells, +1,095.7 ps setup after
+  global route) was stopped in its second detailed-route pass with 4,239
+  violations left (7,773 after the first), to leave the machine to the test
+  suite.
 * The detector core's own logic has 73,430 cells after synthesis with its
   rank and threshold units cut out (less its 14 converters of 727 cells),
   over the 40,000 of every other run, because its window sums are written in
