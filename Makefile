@@ -349,7 +349,9 @@ PNR_DIR ?= $(BUILD)/pnr
 PNR_JOBS ?= 3
 PNR_CORES ?= 2
 PNR_ROUTE_CORES ?= 6
-include syn/pnr_units.mk
+# Optional so that the copies of make mutants, which carry no syn/, still read
+# this file
+-include syn/pnr_units.mk
 LH_UNIT ?= $(PNR_UNITS)
 
 pnr:
