@@ -85,6 +85,10 @@ Open points
   induction step, not by the pairing property on a trace from reset. The
   lemmas copy the unit's state encodings, so a change to the internals of
   ``lh_aoa_fetch`` needs them updated.
+* ``make mutants`` passes when rows do not build. A change to the Makefile
+  that the mutation copies could not read (they carry no ``syn/``) left 87
+  of 93 rows unbuilt in one run, which reported 0 killed and passed. A row
+  that does not build should fail the target unless its line is gone.
 * ``dv/mutants_waived.txt`` holds five waivers: M003 and M018 among the
   Lhotse-ISAC rows, M043 among the estimator's rows and M079 and M093 among
   the tracker's, at most two for each block.
