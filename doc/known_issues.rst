@@ -35,9 +35,9 @@ Not yet run or not met
   the wiring between them plus a few gates (9 logic gates in ``lh_isac``),
   and in the estimator and the tracker the top also holds the clock gate,
   which is therefore not checked in layout.
-* A detailed route of ``lh_ingest`` takes about 15 GB, and two of the larger
-  runs routing at once were stopped by the machine's memory limit. ``make
-  pnr`` therefore routes one run at a time.
+* A detailed route of ``lh_ingest`` takes about 15 GB, and detailed routes
+  running beside other large jobs were stopped by the machine's memory limit
+  three times. ``make pnr`` therefore routes one run at a time.
 * The final report of the flow gives the worst hold path over both corners
   together, so the hold figure is an exact fast-corner figure only where that
   path is at the fast corner.
