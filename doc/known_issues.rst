@@ -8,20 +8,21 @@ Not yet run or not met
 ----------------------
 
 * ``make pnr`` does not pass yet. Its list (``syn/pnr_units.mk``) covers
-  every unit of the three blocks in 59 runs (doc/layout.rst). Of the runs made
+  every unit of the three blocks in 59 runs (Layout, Units). Of the runs made
   on the current settings, ``lh_ingest``, ``lh_aoa_peak``,
-  ``lh_trk_assoc/lh_trk_gate``, ``lh_cfar/lh_cfar_core`` and the detector's
-  fixed-point converter pass every check. ``lh_trk_update/lh_trk_birth``
-  misses hold at BC by 0.16 ps on two endpoints in its first attempt
-  (+1,172.03 ps setup, no DRC violation). Thirteen runs passed in earlier
-  layouts on the platform's 2 um macro regions and were not run again, the
-  estimator's fetch unit passed with rows at 3 um, and the other 39 runs have
-  not been laid out on the current settings. The detector's own logic was
-  laid out before its clock gate was kept in the run. The beamformer's own
-  logic (``lh_aoa_beam/lh_aoa_dot``, 32,575 cells, +1,095.7 ps setup after
-  global route) was stopped in its second detailed-route pass with 4,239
-  violations left (7,773 after the first), to leave the machine to the test
-  suite.
+  ``lh_trk_assoc/lh_trk_gate`` and the detector's fixed-point converter pass
+  every check. ``lh_trk_update/lh_trk_birth`` misses hold at BC by 0.16 ps
+  on two endpoints in its first attempt (+1,172.03 ps setup, no DRC
+  violation). Thirteen runs passed in earlier layouts on the platform's 2 um
+  macro regions and were not run again. Two more passed on earlier settings
+  and were not run again: the estimator's fetch unit with rows at 3 um, and
+  the detector's own logic (``lh_cfar/lh_cfar_core``) before a cut instance
+  on a gated clock kept its clock pin, so its clock gate was in no run. The
+  other 39 runs have not been laid out on the
+  current settings. The beamformer's own logic (``lh_aoa_beam/lh_aoa_dot``,
+  32,575 cells, +1,095.7 ps setup after global route) was stopped in its
+  second detailed-route pass with 4,239 violations left (7,773 after the
+  first), to leave the machine to the test suite.
 * The detector core's own logic has 73,430 cells after synthesis with its
   rank and threshold units cut out (less its 14 converters of 727 cells),
   over the 40,000 of every other run, because its window sums are written in
@@ -63,7 +64,7 @@ Not yet run or not met
   the write mask nor what a read of a word being written returns. Our models
   assume that a set mask bit writes its data bit, and the wrapper never reads
   a word in the clock it is written. The map export with these buffers
-  passes its layout (layout.rst).
+  passed its layout on the earlier grid (Layout).
 * Frames that the abort and gap tests plan by hand have no watch on the
   ports, so their time stamps are only compared across their own headers,
   and a wrong stamp at the source would not show there. The scene tests
@@ -199,24 +200,6 @@ Open points
 Kalman tracker
 --------------
 
-* The tracker is laid out unit by unit. ``lh_trk_fetch`` passes every check
-  on the power grid with macro straps, ``lh_trk_wr`` on the release RTL, and
-  ``lh_trk_ctrl`` on the platform's grid (it has no macro, so the grid change
-  does not touch it).
-  ``lh_trk_predict`` passes on its release RTL in its second attempt, with
-  its macros placed with a 4 um halo, after the first stopped in the grid
-  step.
-  ``lh_trk_assoc`` and ``lh_trk_update`` are over the limit, and their
-  modules ``lh_trk_gate``, ``lh_trk_birth`` and ``lh_trk_kalman`` have not
-  been laid out, nor has the rest of those two units.
-* With a macro placement halo equal to the grid's 2 um macro halo, the power
-  grid depends on where the macro placer puts the macros. Strips of rows
-  between macro regions stopped ``lh_trk_predict`` in the grid step
-  (PDN-0179) and ``lh_fft_sdf_stage`` of delay 128 at the supply check
-  (PSM-0069), so these two units place their macros with a 4 um halo, and the
-  stage is floorplanned at 30%. ``lh_mapx`` and ``lh_trk_fetch`` pass with
-  the 2 um halo. A unit laid out for the first time can still meet the same
-  fault, which the grid step or the supply check reports before placement.
 * The tracker's proofs run at small sizes. Association is proved for two
   tracks and two measurements, where a job has one pass per round and no
   third round, and its induction must be longer than a job, so it does not

@@ -7,17 +7,19 @@ synth`` uses. Each block is several times the 40,000 cells after synthesis
 that we allow one run, and its units are sized by the constants of the
 block's package, so they cannot be shrunk for layout. Plain ``make pnr``
 therefore lays out every unit of Lhotse-ISAC, the estimator and the tracker
-in runs of at most 40,000 cells, and signs off each run on its own.
+in runs within 40,000 cells, except the detector core's own logic, and signs
+off each run on its own.
 
 Runs
 ----
 
 A unit within 40,000 cells after synthesis is one run. A larger unit is
 laid out as its own logic with its large children cut out, plus one run of
-each distinct child taken from inside the unit, and so on down until every
-run is within the limit. Identical children are laid out once, such as the
-four ``lh_refdiv_lane`` instances, the fourteen ``lh_cfar_fix`` instances
-and the two ``lh_trk_gate`` instances.
+each distinct child taken from inside the unit, and so on down to runs
+within 40,000 cells, except the detector core's own logic (see Units).
+Identical children are laid out once, such as the four ``lh_refdiv_lane``
+instances, the fourteen ``lh_cfar_fix`` instances and the two
+``lh_trk_gate`` instances.
 
 Each run is one entry of ``LH_UNIT``::
 
@@ -37,13 +39,11 @@ transform core without its rotators and delay-feedback stages, and
 ``lh_xform.u_core.g_pair[0].u_first`` is the first of those stages.
 
 The ports of a cut get the same delays as every other port (see
-Constraints), so timing across a cut is covered by the port delays of both
-sides, as between any two units. Each side leaves 20% of the period to the
-logic beyond the port, which is why the pieces can be signed off
-separately. Note that a path crossing a cut is timed as two port paths, not
-as one path. The two halves fit in one period when their setup slacks add
-up to at least 1,953 ps (the period less both maximum port delays), and the
-check of a run does not add them up.
+Constraints), so a path crossing a cut is timed as two port paths, each half
+in its own run against a port delay of 651 ps. The two halves fit in one
+period only if their setup slacks add up to at least 1,953 ps (the period
+less both maximum port delays), and the check of a run does not add them
+up.
 
 The top of a block is not a run and has no layout of its own. With every
 unit cut out, its netlist is the wiring between the units, which synthesis
@@ -312,8 +312,8 @@ Run                             Cells    After    Setup (ps)  Hold (ps)    DRC  
 ``lh_aoa_peak``                 22,094   23,189   +1,324.35   +14.78 WC    0      49.4, 8.5   passed
 ``lh_trk_assoc/lh_trk_gate``    25,989   29,324   +1,377.26   +20.77 BC    0      78.3, 12.7  passed
 ``lh_trk_update/lh_trk_birth``  29,963   34,207   +1,172.03   -0.16 BC     0      77.7, 12.9  failed
-``lh_cfar/lh_cfar_core``        17,120   18,580   +1,340.62   +8.92 WC     0      36.3, 7.0   passed
 ``lh_cfar.u_core.g_fix[0]...``  727      848      +1,176.43   +81.55 BC    0      5.1, 0.9    passed
+``lh_cfar/lh_cfar_core``        17,120   18,580   +1,340.62   +8.92 WC     0      36.3, 7.0   passed
 ``lh_aoa_fetch``                18,767   19,719   +1,726.15   +30.59 BC    0      68.0, 6.3   passed
 ==============================  =======  =======  ==========  ===========  =====  ==========  ======
 

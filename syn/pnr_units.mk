@@ -2,7 +2,8 @@
 #
 # A unit within 40,000 cells after synthesis is one run. A larger unit is one
 # run of its own logic with its large children cut out, and one run of each
-# distinct child taken from inside it, down to runs within 40,000 cells.
+# distinct child taken from inside it, down to runs within 40,000 cells
+# (all but the detector core's own logic).
 # Children that are the same module with the same parameters, such as the
 # four divider lanes, are laid out once. doc/layout.rst gives the cells of
 # every run.

@@ -118,8 +118,9 @@ unit test that catches them, and a fourth is caught by a new check that
 The chain test runs four Lhotse-ISAC blocks on one memory, sharing the
 marker and the time base, on one 16-channel radio scene in which each target
 has its own direction. It runs outside CI (41 CPU-seconds, after a build of
-about 21 CPU-minutes). The layout of most of the estimator's units has not
-been run yet (see the known issues).
+about 21 CPU-minutes). The beamformer's three runs of `make pnr` have not
+been laid out, and the estimator's other five runs were laid out as the
+Layout document (`doc/layout.rst`) gives for each.
 
 ## Kalman tracker
 
@@ -229,7 +230,7 @@ prints the CPU time of its builds and runs, the largest first.
 | `make coverage` | `make test`, then line, branch and cover-point figures of each block (Lhotse-ISAC, the estimator and the tracker) against 90%, the shared wrappers on a line of their own, exclusions in `dv/coverage_exclusions.txt`, data of listed failing tests left out (`make coverage-report` reads the data of an earlier `make test`) |
 | `make mutants` | the one-line faults of `dv/mutants.tsv` against their tests (killed, proved equivalent with eqy, or waived in `dv/mutants_waived.txt`), `MUTANTS="M016 M021"` for some rows only. Rows that left the table are listed in `dv/mutants_retired.txt` |
 | `make synth` | synthesis and setup timing at the slow corner of the default build, the estimator and the tracker, three at a time, each log printed when all have ended (`SYNTH_TOP=lh_aoa` for one block), by hand (about an hour) |
-| `make pnr` | layout of every unit of the three blocks in runs within 40,000 cells, a larger unit as its own logic with its large children cut out plus one run of each distinct child (the list in `syn/pnr_units.mk`, or `LH_UNIT="<unit>[.<instance path>][:P=V,...][/<child>+...] ..."`), `PNR_JOBS` runs at a time up to global route and one at a time through detailed route, each checked by `syn/pnr_check.py`, by hand (9 minutes to nearly three hours a run so far) |
+| `make pnr` | layout of every unit of the three blocks in runs within 40,000 cells, except the detector core's own logic, a larger unit as its own logic with its large children cut out plus one run of each distinct child (the list in `syn/pnr_units.mk`, or `LH_UNIT="<unit>[.<instance path>][:P=V,...][/<child>+...] ..."`), `PNR_JOBS` runs at a time up to global route and one at a time through detailed route, each checked by `syn/pnr_check.py`, by hand (9 minutes to nearly three hours a run so far) |
 | `make chain-trk` | the chain test of Lhotse-ISAC feeding the tracker on moving targets, outside CI (about 8 CPU-minutes with the build) |
 | `make chain-aoa` | the chain test of four Lhotse-ISAC blocks feeding the estimator, outside CI (about 22 CPU-minutes, nearly all of it the build) |
 | `make gate-reset`, `make gate-test` | the netlist of `make synth` from X through reset in Icarus, and one top-level test on the netlist in Verilator (`GATE_TOP=lh_aoa` or `lh_trk` for the other blocks), by hand |
@@ -308,7 +309,7 @@ Sign-off figures:
 | Mutation rows, all three blocks | each killed, proved equivalent or at most two waivers a block | 93 rows: 82 killed, 6 proved equivalent with eqy, 5 waived (M003, M018, M043, M079, M093) | `make mutants` (in the last `.ci/run`) |
 | Setup slack at 307.2 MHz, slow corner, before placement, all three blocks | no negative slack | Lhotse-ISAC +1,092.8 ps (649,907 cells), the estimator +1,389.5 ps (154,710), the tracker +781.5 ps (182,643) | `make synth` |
 | Setup slack of Lhotse-ISAC with its units kept | no negative slack | +1,168.9 ps, ICG enable +2,510.4 ps, 662,575 cells, 399 RAM macros | `make synth SYNTH_TOP=lh_isac SYNTH_KEEP_UNITS=1` |
-| Layout of every unit of the three blocks, 59 runs | every net routed, no DRC violation, no negative setup or hold slack at either corner | not passed: 5 runs pass on the current settings (among them `lh_ingest`), `lh_trk_update/lh_trk_birth` misses hold by 0.16 ps at BC, 13 runs passed on the earlier grid and were not run again, the estimator's fetch unit passed on earlier rows, 39 not yet laid out (see the layout results and the known issues) | `make pnr` |
+| Layout of every unit of the three blocks, 59 runs | every net routed, no DRC violation, no negative setup or hold slack at either corner | not passed: 4 runs pass on the current settings (among them `lh_ingest`), `lh_trk_update/lh_trk_birth` misses hold by 0.16 ps at BC, 13 runs passed on the earlier grid and 2 on earlier settings (the estimator's fetch unit on earlier rows, the detector's own logic before its clock gate was kept in the run) and were not run again, 39 not yet laid out (see the layout results and the known issues) | `make pnr` |
 | Netlist from X through reset | every control output known | pass on the netlist of the current RTL, 36 output checks and 10 register reads | `make gate-reset` |
 | Estimator netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 52 output checks and 12 register reads | `make gate-reset GATE_TOP=lh_aoa` |
 | One top-level test on the netlist | `top_cfar_ca_m128` passes | not completed (see the known issues) | `make gate-test` |
@@ -343,10 +344,11 @@ release RTL.
 
 ### Layout
 
-Runs of `make pnr` on the current settings, each checked by
-`syn/pnr_check.py`. Setup slack is at WC, hold slack the worst over both
-corners with its corner. The full list of runs and the earlier layouts are
-in `doc/layout.rst`.
+Runs of `make pnr`, each checked by `syn/pnr_check.py`. The first five are
+on the current settings, and the last two were laid out on earlier settings,
+as their rows say, and not run again. Setup slack is at WC, hold slack the
+worst over both corners with its corner. The full list of runs and the
+earlier layouts are in `doc/layout.rst`.
 
 | Run | Cells after synthesis | Setup slack | Hold slack | Router DRC | Run time, peak memory | Result |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -354,6 +356,6 @@ in `doc/layout.rst`.
 | `lh_aoa_peak` | 22,094 | +1,324.35 ps | +14.78 ps (WC) | 0 | 49.4 min, 8.5 GB | pass |
 | `lh_trk_assoc/lh_trk_gate` | 25,989 | +1,377.26 ps | +20.77 ps (BC) | 0 | 78.3 min, 12.7 GB | pass |
 | `lh_trk_update/lh_trk_birth` | 29,963 | +1,172.03 ps | -0.16 ps (BC), 2 endpoints | 0 | 77.7 min, 12.9 GB | hold missed |
-| `lh_cfar/lh_cfar_core`, before its clock gate was kept in the run | 17,120 | +1,340.62 ps | +8.92 ps (WC) | 0 | 36.3 min, 7.0 GB | pass |
 | `lh_cfar.u_core.g_fix[0].u_fix` | 727 | +1,176.43 ps | +81.55 ps (BC) | 0 | 5.1 min, 0.9 GB | pass |
+| `lh_cfar/lh_cfar_core`, before its clock gate was kept in the run | 17,120 | +1,340.62 ps | +8.92 ps (WC) | 0 | 36.3 min, 7.0 GB | pass |
 | `lh_aoa_fetch`, rows at 3 um and 2 um macro regions | 18,767 | +1,726.15 ps | +30.59 ps (BC) | 0 | 68.0 min, 6.3 GB | pass |
