@@ -317,15 +317,15 @@ Sign-off figures:
 | Tracker netlist from X through reset | every control output known, register reads at their reset values | pass on the netlist of the release RTL, 68 output checks and 30 register reads | `make gate-reset GATE_TOP=lh_trk` |
 | One tracker test on its netlist | `trk_errors` passes | pass on the netlist of the release RTL | `make gate-test GATE_TOP=lh_trk` |
 
-The last `.ci/run` on a fresh clone with an empty HOME and a cold compiler
+A `.ci/run` on a fresh clone with an empty HOME and a cold compiler
 cache, on 2 cores of a 2.0 GHz Xeon, took 77.1 minutes and 168.6 CPU-minutes
 over its steps: `make test` 120.4 (builds 50.3, simulations 64.6, the rest
 mostly the Python checks after them, 60.8 minutes wall), `make formal` 17.5
 (31 runs beside the suite), `make mutants` 30.1 (93 rows), and lint,
 elaboration and the coverage report under a minute together. That is within
 the 180 CPU-minutes that let it finish on 2 cores inside the two-hour limit.
-On all 8 cores of the same machine the run took 26.5 minutes, and its steps
-added up to about 214 CPU-minutes. The mutation copies build from the
+The last run, on all 8 cores of the same machine, took 22.9 minutes and
+177.9 CPU-minutes over its steps. The mutation copies build from the
 compiler cache of the suite, which needs ccache's sloppiness options for the
 precompiled header and a fixed number of output files (`--output-groups 8`).
 The top-level testbench compiles each task as a function of its
